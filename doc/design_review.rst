@@ -1,0 +1,167 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+faults that they could show. A second reading of the plan found five more
+cases (R2 rows). The table keeps each failing case, its severity, the fix now
+in the specification and the test or run that covers it. "Not built yet"
+names the unit that will carry the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - m = 256, W = 5, 3 passes: a pass is 16 slots but the engine pipeline is
+       about 20 cycles, so a component is read again before its first commit
+       lands and the same bits are flipped back.
+     - serious
+     - Each decode records the positions committed into its component from
+       its read cycle to its commit and is dropped on a match or on more than
+       two. L_D is 16.
+     - Not built yet (HD decoder): top-level test at m = 256, W = 5, 3 passes
+       with E = 64; unit test of the drop rule.
+   * - DR-2
+     - A crossing commit into a component read in the same cycle sets and
+       clears one flag together, and one flag cannot guard two decodes of one
+       component.
+     - serious
+     - The record is per decode and includes the read cycle.
+     - Not built yet (HD decoder): directed row/column same-bit test in
+       neighbouring slots and in the same-cycle read case; assertion on the
+       record.
+   * - DR-3
+     - In the worst mode a flip-plane bank takes a read-modify-write in 48 of
+       51 cycles plus output reads, more than one read and one write port
+       allow.
+     - serious
+     - Banks by index mod 128, valid bits in flops instead of SRAM clears,
+       a port table per bank.
+     - Not built yet (window store): bank-port assertion at m = 256, W = 7,
+       2 passes and m = 320, W = 5, 4 passes.
+   * - DR-4
+     - Column flips stored as whole columns cannot leave in row order without
+       an m x m buffer.
+     - serious
+     - 64 x 64 column-flip tiles and a double-buffered 64-row band.
+     - Not built yet (window store): unit test with flips in every tile and
+       band position.
+   * - DR-5
+     - Output at the period boundary cannot wait for late commits, and a late
+       commit lands in the arriving block as a phantom flip.
+     - serious
+     - W + 1 block slots, output at a fixed offset after ceil(W x T) from the
+       block's own frame start, flips addressed by physical slot.
+     - Not built yet (HD decoder): stored-syndrome invariant at m = 320,
+       W = 5, 4 passes with errors placed in the last pass.
+   * - DR-6
+     - SD with two buffers must run six dependent half-iterations in one
+       period.
+     - serious
+     - Three soft buffers, two blocks decoded in alternation, at least 13
+       decodes per cycle.
+     - Not built yet (SD decoder): 200 Gb/s test over 20 frames.
+   * - DR-7
+     - A mode change from m = 512 to m = 256 leaves about 933 client words
+       with nowhere to go.
+     - serious
+     - Eight drain frames with a countdown, the receiver switches on two
+       agreeing countdown headers, tready holds the client.
+     - ``tx_backpressure`` checks the drain on the transmit line with
+       ``check_tx.py``. The receive side is not built yet (deframer).
+   * - DR-8
+     - A mode taken from one CRC-protected header fails lock at high error
+       rates and causes spurious mode changes.
+     - serious
+     - Presync checks all five frame lengths, header fields carry a 3-error
+       correcting code, mode changes only by countdown.
+     - Header code: ``test_model.py`` and ``check_tx.py``. Lock test: not
+       built yet (aligner, ``rx_lock``).
+   * - DR-9
+     - C = min(level, S) exceeds what the egress drains after a line stall.
+     - serious
+     - C = min(level, S, C_max), PRBS fills C_max slots.
+     - ``tx_stall`` (500-cycle line stall, every C checked against C_max by
+       ``check_tx.py``), ``tx_prbs``.
+   * - DR-10
+     - After a slip, blocks from before the loss and after the relock form a
+       pair and miscorrect.
+     - serious
+     - A pair needs consecutive indices and no loss between; the period timer
+       flywheels; W applies only to an empty window.
+     - Not built yet (HD decoder): bit slip with blocks in the window.
+   * - DR-11
+     - Dropping a whole decode on any crossing hit drops most of a sweep near
+       threshold.
+     - minor
+     - Drop only on a position match.
+     - Not built yet (HD decoder): drop rate reported by the throughput test.
+   * - DR-12
+     - A tolerance of 3 errors gives a false loss of frame about every 1.2 s
+       at a BER of 2e-2.
+     - minor
+     - Tolerance register, 6 by default.
+     - Register reset value in ``regs_reset``. The long run is not built yet
+       (aligner).
+   * - DR-13
+     - Output tied to the next frame start varies by one cycle.
+     - minor
+     - Output anchored to the block's own frame start.
+     - Not built yet (HD decoder): latency checked on every frame.
+   * - DR-14
+     - An SD line at full rate delivers frames faster than the decoder.
+     - minor
+     - Minimum SD frame spacing of 124 cycles, overrun counted and the block
+       passed undecoded.
+     - Not built yet (SD decoder): overrun test.
+   * - R2-1
+     - m = 256, t = 4 at a BER of 5e-3: a header with four errors leaves its
+       frame without an index, so neither neighbouring pair forms and the
+       block is output with hundreds of raw errors.
+     - serious
+     - While alignment holds, an undecodable header's index, mode and chain
+       are predicted and its pairs are kept. A chain breaks only on a decoded
+       contradiction that the next header confirms.
+     - Rule in the specification. Not built yet (deframer): header error
+       injection with four errors in a chain of decoded blocks.
+   * - R2-2
+     - W = 7, 2 passes changed to W = 5, 3 passes: passes apply at once but W
+       waits for an empty window, so three passes run over six pairs and
+       overflow the period.
+     - serious
+     - A commit that changes W holds its passes too, and both apply together
+       once the window is empty.
+     - Rule in the specification. Not built yet (scheduler): directed commit
+       test with ``STATUS.RX_CFG_WAIT``.
+   * - R2-3
+     - The first block of a chain never gets row decoding, because its
+       all-zero predecessor is never received.
+     - serious
+     - A chain-start block forms a pair with a virtual all-zero predecessor;
+       a position found in the zero half fails the decode.
+     - Rule in the specification; the engine input ``i_zero_column`` carries
+       it. Not built yet (scheduler): three errors in one column of a
+       chain-start block corrected.
+   * - R2-4
+     - After a loss at m = 512, a relock at m = 256 lets new blocks overwrite
+       old blocks that have not left the window.
+     - serious
+     - After a loss no new block enters until the last pre-loss block has
+       left; window and timer restart at the next frame start, skipped frames
+       are counted.
+     - Rule in the specification. Not built yet (scheduler): far-end reset
+       into a shorter mode.
+   * - R2-5
+     - A second transmit commit during a drain announces one mode in the
+       first half of the countdown and another in the second half.
+     - serious
+     - A commit during a drain stays pending until the first frame of the
+       new mode has been sent, shown in ``STATUS.TX_COMMIT_PENDING``.
+     - ``tx_backpressure`` (commit during a drain, checked by
+       ``check_tx.py``) and the frame builder unit test.

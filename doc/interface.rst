@@ -1,0 +1,902 @@
+Messina-FEC interface specification
+===================================
+
+Messina-FEC is a line-side FEC and framing block for a 400 Gb/s coherent DSP.
+It runs on one clock, the DSP interface clock (450 MHz target), which also
+clocks the APB port. It is built twice from one source tree:
+
+* ``msn_fec_hd`` carries a hard-decision staircase code on a 1,280-bit line word
+  at 400 Gb/s of client payload.
+* ``msn_fec_sd`` carries a soft-decision product code on a line of 640
+  three-bit samples at 200 Gb/s of client payload.
+
+This document fixes everything that can be seen at the ports and registers.
+A reference model and the tests are written from it alone. Numbers given here
+are the specification's limits, and each one is given once.
+
+Ports
+-----
+
+Both builds have the same port names. Widths differ only on the line side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 14 58
+
+   * - Port
+     - Dir
+     - Width (HD / SD)
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - DSP interface clock, also the APB clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous active-low reset of the whole block
+   * - ``i_tx_tdata``
+     - in
+     - 1024
+     - client transmit word
+   * - ``i_tx_tvalid``
+     - in
+     - 1
+     - client transmit word valid
+   * - ``o_tx_tready``
+     - out
+     - 1
+     - the block takes the word in this cycle when ``i_tx_tvalid`` is high
+   * - ``o_rx_tdata``
+     - out
+     - 1024
+     - client receive word
+   * - ``o_rx_tvalid``
+     - out
+     - 1
+     - client receive word valid; there is no ready
+   * - ``o_rx_tuser``
+     - out
+     - 1
+     - the word comes from a block that was uncorrectable
+   * - ``o_tx_line_data``
+     - out
+     - 1280 / 640
+     - line transmit word
+   * - ``o_tx_line_valid``
+     - out
+     - 1
+     - ``o_tx_line_data`` holds the next line word
+   * - ``i_tx_line_ready``
+     - in
+     - 1
+     - the DSP takes a word in this cycle
+   * - ``i_rx_line_data``
+     - in
+     - 1280 / 1920
+     - line receive word (SD: 640 samples of 3 bits)
+   * - ``i_rx_line_valid``
+     - in
+     - 1
+     - ``i_rx_line_data`` holds a word
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1 each
+     - APB requester controls
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB byte address
+   * - ``i_pwdata``, ``i_pstrb``
+     - in
+     - 32, 4
+     - APB write data and byte strobes
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``o_pready``, ``o_pslverr``
+     - out
+     - 1 each
+     - APB completer response
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, the OR of the enabled interrupt status bits
+
+Bit order
+~~~~~~~~~
+
+Bit 0 of a line word is first in time. On the HD line, bits 2k and 2k+1 are
+the I and Q bits of symbol k. A line bit of 0 is the constellation value +1
+and a bit of 1 is -1.
+
+On the client side, ``tdata[0]`` is the first bit of a word. A client word is
+carried whole in one payload slot (bit b of the word is bit b of the slot).
+
+The SD receive word holds 640 samples. Sample k is
+``i_rx_line_data[3k+2:3k]``, a sign-magnitude value: bit ``3k+2`` is the hard
+decision (the transmitted bit when the sample is reliable) and bits ``3k+1:3k``
+are the reliability, 0 least reliable and 3 most reliable. The SD transmit word
+is 640 hard bits, bit 0 first.
+
+Transmit line contract
+~~~~~~~~~~~~~~~~~~~~~~
+
+A line word moves when ``o_tx_line_valid`` and ``i_tx_line_ready`` are both
+high. While ``o_tx_line_valid`` is high and ``i_tx_line_ready`` is low, the
+word is held unchanged. Line words are back to back: the block never inserts
+idle bits, so the frames follow each other bit for bit across the words that
+move.
+
+The first word after the transmit path leaves reset starts with bit 0 of a
+frame. From the first word that moves, ``o_tx_line_valid`` must be high in
+every cycle in which ``i_tx_line_ready`` is high. A cycle in which
+``i_tx_line_ready`` is high and ``o_tx_line_valid`` is low is an underrun. It
+is counted in ``CNT_TX_UNDERRUN`` and sets ``IRQ_STATUS.TX_UNDERRUN``. The
+frame then continues with the next word that moves.
+
+Receive line contract
+~~~~~~~~~~~~~~~~~~~~~
+
+A receive word is taken in every cycle in which ``i_rx_line_valid`` is high.
+The received bits, taken in order across the valid words, form one bit stream.
+There is no back pressure. The SD line delivers at most one frame start per
+124 cycles. A frame start that follows the previous one by fewer than 124
+cycles is an overrun: it is counted in ``CNT_SD_OVERRUN``, and that block is
+passed on undecoded and marked uncorrectable.
+
+Client streams
+~~~~~~~~~~~~~~
+
+The transmit stream is AXI4-Stream without ``tlast``, ``tkeep`` or ``tid``. A
+word moves when ``i_tx_tvalid`` and ``o_tx_tready`` are high in the same cycle.
+``o_tx_tready`` is low while the transmit path is in reset and when the ingress
+FIFO, which holds 512 words, has fewer than 8 free entries. Client words leave on the line in the order
+they were taken, with none lost or duplicated.
+
+The receive stream has no ready. ``o_rx_tvalid`` marks a word in the cycle it
+appears. Words appear in the order they were sent. ``o_rx_tuser`` is high on
+every word of a block that was uncorrectable.
+
+Resets
+~~~~~~
+
+``i_rst_n`` resets the whole block, including the registers and counters.
+Besides it there are two soft resets in ``CTRL``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Reset
+     - Effect
+   * - ``CTRL.TX_SRST``
+     - Holds the transmit path in reset: the ingress FIFO is emptied,
+       ``o_tx_tready`` and ``o_tx_line_valid`` are low, the builder, encoder
+       and gearbox return to their reset state. A pending ``TX_COMMIT`` is
+       applied at once. Registers, counters and the receive path keep running.
+   * - ``CTRL.RX_SRST``
+     - Holds the receive path in reset: the aligner returns to hunt, the
+       window, decoder and egress FIFO are emptied, ``o_rx_tvalid`` is low and
+       receive line words are ignored. A pending ``RX_COMMIT`` is applied at
+       once. Registers, counters and the transmit path keep running.
+
+A soft reset takes effect in the cycle after the write and lasts while the bit
+is 1. After ``i_rst_n`` or ``CTRL.TX_SRST`` is released, the transmitter
+starts a new chain: the first frame has multiframe index 0 and the chain-start
+flag. ``o_tx_tready`` can be high in the first cycle after the release, and
+the word taken then is carried like any other. After ``CTRL.RX_SRST`` is
+released, the receiver hunts from the next valid line word.
+
+Frame
+-----
+
+A frame is a 128-bit header followed by one code block. Frames follow each
+other on the line with no gap. The frame length in bits is
+``L = 128 + m*m`` for HD and ``L = 128 + 65536`` for SD.
+
+.. list-table:: Frame timing at full line rate
+   :header-rows: 1
+
+   * - m
+     - L (bits)
+     - T (cycles per frame)
+     - C_max
+   * - 256
+     - 65,664
+     - 51.3
+     - 49
+   * - 320
+     - 102,528
+     - 80.1
+     - 78
+   * - 384
+     - 147,584
+     - 115.3
+     - 113
+   * - 448
+     - 200,832
+     - 156.9
+     - 154
+   * - 512
+     - 262,272
+     - 204.9
+     - 202
+
+Header
+~~~~~~
+
+The header is not scrambled and not covered by the block code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Header bits
+     - Content
+   * - 0 to 63
+     - alignment word, header bit h is bit h of ``64'h855E_AFFD_8042_8E3A``
+   * - 64 to 108
+     - field word F, header bit 64+k is ``F[k]``
+   * - 109 to 126
+     - 18 BCH parity bits of F
+   * - 127
+     - even parity over header bits 64 to 126
+
+The field word F has 45 bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``mfi``
+     - multiframe index, +1 modulo 256 from frame to frame
+   * - 13:8
+     - ``mode``
+     - mode of this frame's block (encoding below)
+   * - 14
+     - ``chain_start``
+     - this block's predecessor is the all-zero block
+   * - 18:15
+     - ``drain``
+     - 0 in a normal frame, 8 down to 1 in drain frames
+   * - 24:19
+     - ``next_mode``
+     - in a drain frame, the mode that follows the drain; otherwise equal
+       to ``mode``
+   * - 44:25
+     - reserved
+     - 0
+
+A mode is 6 bits: bit 0 is the code (0 HD, 1 SD), bits 3:1 select m
+(0 to 4 for m = 256, 320, 384, 448, 512) and bits 5:4 select t (0 to 2 for
+t = 2, 3, 4). An SD mode is ``6'b000001``. Any other code with m or t select
+out of range is invalid.
+
+The header bits 64 to 127 form a codeword of the extended BCH(63,45) code over
+GF(2^6) with primitive polynomial x^6 + x + 1, which corrects three errors and
+detects four. Header bit 64+s for s = 0 to 62 is the coefficient of
+x^(62-s), so ``F[0]`` is the highest-degree coefficient. The code is
+systematic, and the parity bits are the remainder of ``F(x) * x^18`` divided by
+the generator ``g(x) = 0x782CF`` (bit i of the hexadecimal value is the
+coefficient of x^i), the product of the minimal polynomials of alpha,
+alpha^3 and alpha^5. A header decodes when at most three of its 64 bits (bit 127 included) are in
+error, and fails to decode with four. A header that does not decode is a
+header error.
+
+HD block
+~~~~~~~~
+
+An HD block is m x m bits, transmitted row by row, each row from column 0 to
+column m-1. Block bit (r, c) is frame bit ``128 + r*m + c``. Each row holds
+``m - p`` information bits in columns 0 to m-p-1 followed by p = 10t + 1
+parity bits.
+
+Component j of block i is the sequence of 2m bits ``c_0 .. c_(2m-1)``:
+column j of block i-1 read from row 0 to row m-1, then row j of block i read
+from column 0 to column m-1. The first ``2m - 1`` bits form a codeword of a
+BCH code over GF(2^10) with primitive polynomial x^10 + x^3 + 1. Bit ``c_s``
+is the coefficient of x^(2m-2-s). The last bit ``c_(2m-1)`` is the even
+parity over the other 2m - 1 bits. The BCH code is shortened from length 1023
+and has designed distance 2t + 1. Its generator is the product of the minimal
+polynomials of alpha, alpha^3, up to alpha^(2t-1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - t
+     - Generator (bit i is the coefficient of x^i)
+     - Degree
+   * - 2
+     - ``0x10_1877``
+     - 20
+   * - 3
+     - ``0x50A9_1113``
+     - 30
+   * - 4
+     - ``0x182_EBE9_1E9B``
+     - 40
+
+The encoder is systematic. Row j of block i carries in columns m-1-10t to m-2
+the remainder of the information part (all of column j of block i-1 and
+columns 0 to m-2-10t of row j) divided by the generator, highest degree in the
+lowest column, and in column m-1 the even parity over the whole component.
+
+The syndrome of a component is ``S_k = sum_s c_s * alpha^(k*(2m-2-s))`` for
+k = 1, 3, 5, 7, with the sum over s = 0 to 2m-2, together with the parity
+``P = c_0 + ... + c_(2m-1)``. Every encoded component has zero syndrome for
+k = 1 to 2t-1 and zero parity. A bit at exponent ``e = 2m-2-s`` lies in the
+column half when ``e >= m-1`` and in the row half when ``e <= m-2``. An
+error location with ``e > 2m-2`` lies outside the shortened code.
+
+The first block after reset or a mode change has the chain-start flag, and its
+predecessor is the all-zero block. It is never transmitted.
+
+Overhead rate and payload capacity per mode:
+
+.. list-table::
+   :header-rows: 1
+
+   * - m
+     - S (t = 2 / 3 / 4)
+     - Stuff bits (t = 2 / 3 / 4)
+     - Overhead p/(m-p), t = 2 to 4
+   * - 256
+     - 58 / 56 / 53
+     - 512 / 0 / 512
+     - 8.9% to 19.1%
+   * - 320
+     - 93 / 90 / 86
+     - 192 / 64 / 960
+     - 7.0% to 14.7%
+   * - 384
+     - 135 / 132 / 128
+     - 896 / 128 / 384
+     - 5.8% to 12.0%
+   * - 448
+     - 186 / 182 / 177
+     - 576 / 192 / 832
+     - 4.9% to 10.1%
+   * - 512
+     - 245 / 240 / 235
+     - 256 / 256 / 256
+     - 4.3% to 8.7%
+
+SD block
+~~~~~~~~
+
+An SD block is 256 x 256 bits, sent row by row like an HD block, with no link
+to the previous block. Rows 0 to 238 hold 239 information bits in columns 0 to
+238 and 17 parity bits in columns 239 to 255. Rows 239 to 255 are column
+parity. Every row and every column is a codeword of the extended BCH(256,239)
+code: the first 255 bits, bit s the coefficient of x^(254-s), form a codeword
+of the BCH(255,239) code over GF(2^8) with primitive polynomial
+x^8 + x^4 + x^3 + x^2 + 1 and generator ``0x1_6F63``, and bit 255 is the even
+parity over the other 255. The 17 x 17 corner is the same whether computed
+from rows or columns. An SD block carries S = 55 payload slots and 545 stuff
+bits.
+
+Information bits
+~~~~~~~~~~~~~~~~
+
+The information bits of a block are numbered n = 0, 1, ... in row order: the
+information bit in row r and column c is number ``n = r*k + c`` where k is the
+number of information bits per row (m - p for HD, 239 for SD). They are laid
+out as follows, before scrambling:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Information bits
+     - Content
+   * - 0 to 255
+     - overhead
+   * - 256 + 1024j to 256 + 1024j + 1023
+     - payload slot j, j = 0 to S-1
+   * - 256 + 1024S to the end
+     - stuff, all 0
+
+A frame with payload count C carries client data in slot j when
+``floor((j+1)*C/S) > floor(j*C/S)``. The C data slots carry the next C client
+words in order. A slot without data is 1024 stuff bits of 0.
+
+Overhead
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``count``
+     - payload count C of this frame
+   * - 15:8
+     - ``count_copy1``
+     - copy of C
+   * - 23:16
+     - ``count_copy2``
+     - copy of C
+   * - 24
+     - ``remote_defect``
+     - the local receiver is not in sync
+   * - 25
+     - ``remote_uncorrectable``
+     - the local receiver output an uncorrectable block since the last frame
+   * - 31:26
+     - reserved
+     - 0
+   * - 39:32
+     - ``bip8``
+     - BIP-8 over the previous frame's payload slots
+   * - 47:40
+     - ``config_echo``
+     - bits 5:0 the mode of this frame, bit 6 PRBS generation on, bit 7 zero
+   * - 79:48
+     - ``user``
+     - ``TX_OH_USER`` as applied to this frame
+   * - 255:80
+     - reserved
+     - 0
+
+The receiver takes each bit of the payload count as the majority of its three
+copies. A count above C_max of the block's mode is taken as 0. Bit i of
+``bip8`` is the even parity of all payload slot bits (data and stuff, before
+scrambling) of the previous frame whose index inside the slot area is i modulo
+8. It is 0 in the first frame after a reset. The receiver compares it with its
+own BIP-8 of the previous frame and counts the differing bits in
+``CNT_BIP_ERR``; the comparison is skipped after a header error, a loss or a
+drain.
+
+Scrambler
+~~~~~~~~~
+
+All information bits of a block, overhead included, are scrambled by adding
+the sequence ``z_n`` to bit n. The sequence restarts at every block:
+``z_0 .. z_22`` are 1 and ``z_n = z_(n-23) XOR z_(n-18)`` for n >= 23
+(polynomial x^23 + x^18 + 1). Parity bits are computed over the scrambled
+information bits and are not scrambled themselves.
+
+Payload count
+~~~~~~~~~~~~~
+
+At the start of each frame, the transmitter takes
+``C = min(level, S, C_max)``, where level is the number of words in the
+ingress FIFO at that moment and ``C_max = floor(T) - 2``. C_max keeps the
+receive side within one word per cycle. A drain frame has C = 0. With PRBS
+generation on, C = C_max, and the ingress FIFO is not read. The SD build has
+``C_max = 55``.
+
+PRBS31 payload
+~~~~~~~~~~~~~~
+
+With ``TX_CFG.PRBS_EN`` applied, each data slot carries the next 1024 bits of
+the sequence ``q_n = q_(n-31) XOR q_(n-28)`` (polynomial x^31 + x^28 + 1),
+``q_0 .. q_30`` all 1 after the transmit path leaves reset. Bit b of the k-th
+PRBS word is ``q_(1024k + b)``. The sequence runs on across frames and is
+not restarted by a mode change. The receive checker loads 31 received bits,
+then predicts each following bit and counts every mismatch in
+``CNT_PRBS_ERR``. It reloads after 64 consecutive words with errors.
+
+Mode change
+~~~~~~~~~~~
+
+A transmit commit that changes the mode while the transmitter runs starts a
+drain at the next frame boundary. Eight drain frames in the old mode follow,
+with ``drain`` counting down from 8 to 1, ``next_mode`` set to the new mode
+and C = 0. The next frame is the first of the new mode and has
+``chain_start``. The multiframe index runs on through the change. During the
+drain ``o_tx_tready`` falls when the ingress FIFO fills, so the client is held
+for at most 8 T of the old mode.
+
+``PRBS_EN`` and ``TX_OH_USER`` of a committed set take effect in the first
+frame that starts after the set is applied, drain frames included. Only the
+mode waits for the drain.
+
+A transmit commit made while a drain runs stays pending until the first frame
+of the new mode has been sent. It then applies at the next frame boundary and
+starts another drain if it changes the mode again. ``STATUS.TX_COMMIT_PENDING``
+shows the pending commit.
+
+The receiver takes the new mode when two drain headers it decoded agree on
+``next_mode`` and on counting down (their ``drain`` values differ by their
+distance in frames). It switches at the frame after the one with drain 1,
+discards the drain blocks still in its window and starts the new chain in an
+empty window. A decoded header whose ``mode`` differs from the receiver's mode
+outside such a switch is a header error, and the frame is handled as one whose
+header did not decode.
+
+Receive alignment
+-----------------
+
+The aligner searches the bit stream for the alignment word at every bit
+offset of each valid word, including words that straddle two line words. It
+tests two derotations of each HD symbol:
+
+* 0 degrees: the bits as received.
+* 90 degrees: symbol k becomes ``(I, Q) = (Q_rx, NOT I_rx)``.
+
+A match of the alignment word in the first stream is a 0-degree rotation and a
+match of its inverse is 180 degrees. A match of the word in the second stream
+is 90 degrees and of its inverse is 270 degrees. Once in sync, every received
+symbol is derotated by the found rotation before decoding. The channel rotates
+a symbol by 90 degrees as ``(I, Q) -> (NOT Q, I)``. The SD aligner works on the
+sign bits, with inversion only, and derotates a sample by inverting its sign.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - State
+     - Behaviour
+   * - hunt
+     - Each candidate word of 64 bits is split into four 16-bit parts. A
+       candidate matches when at least two parts equal those of the alignment
+       word (or its inverse) exactly. The earliest match in the stream is
+       taken, and at one position the order is 0, 90, 180, 270 degrees. The
+       aligner moves to presync with that position and rotation.
+   * - presync
+     - The full alignment word is checked at the five distances
+       ``128 + m*m`` (m = 256 to 512) from the hunt position, under the same
+       rotation. The first one, in stream order, with at most ``RX_CFG.TOL``
+       bit errors sets the frame length, and the aligner enters sync. If none
+       matches it returns to hunt after the last distance.
+   * - sync
+     - The alignment word is checked once per frame at the expected position.
+       A word with more than ``RX_CFG.TOL`` bit errors is bad. After five
+       consecutive bad words the aligner declares loss of frame and returns to
+       hunt. Frames keep their expected positions while fewer than five bad
+       words have been seen.
+
+Lock takes at most two frame periods plus the pipeline from the first complete
+alignment word. Loss is declared on the fifth consecutive bad word, never on
+the fourth. A loss counts in ``CNT_LOF`` and sets ``IRQ_STATUS.LOF``. Entering
+sync sets ``IRQ_STATUS.SYNC``.
+
+After a failed presync or a loss, hunt resumes with the next valid word, so
+positions already passed are not searched again. The frame mode is taken from
+the first header that decodes after sync, and blocks are delivered from that
+frame on. After
+that the mode changes only through a drain. When the new mode has a different
+frame length, the aligner takes the new length from the frame after drain 1.
+
+A frame whose header does not decode while the alignment holds keeps its
+place in the chain. Its multiframe index, mode and chain are predicted from
+the previous frame (index + 1, same mode and chain, or the next step of a
+drain). A chain is broken only by a decoded header that contradicts the
+prediction and is confirmed by the next decoded header. Each header error is
+counted in ``CNT_HDR_ERR`` and sets ``IRQ_STATUS.HDR_ERROR``. A decoded header
+whose index is not the predicted one counts in ``CNT_LOM`` and sets
+``IRQ_STATUS.LOM``.
+
+HD decoder
+----------
+
+Window
+~~~~~~
+
+The decoder holds W complete blocks (``RX_CFG.WINDOW``, 5 to 8), the block
+that arrives and the block that leaves. A period is the time between two frame
+starts on the line. Block 0 is the oldest complete block. Pair k, for k = 1 to
+W-1, is formed by the columns of block k-1 and the rows of block k, so
+component j of pair k is component j of block k as defined above. In each
+period the decoder runs ``passes`` passes over the W-1 pairs, where passes is
+the value of ``RX_PASSES`` for the mode's m. Block 0 is final for the
+current period. A flip that falls into block 0 is discarded, and the other
+flips of that decode still commit.
+
+A pair exists only when its blocks were received in sync, in the same mode and
+chain, with consecutive multiframe indices (predicted indices count) and no
+loss between them. A block with ``chain_start`` forms a pair with an all-zero
+predecessor: the column half of its row components is known to be zero, and a
+decode that places an error there fails. Components of pairs that do not exist
+are never decoded.
+
+Engines, slots and commits
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+E engines (64 in the product) take E consecutive components of one pair in a
+slot. A sweep is the m/E slots of one pair, and a pass sweeps the W-1 pairs in
+the order given by the scheduler. An engine reads the stored syndrome of its
+component at issue and returns up to t error positions. A decode fails when
+the locator has more than t roots, a root lies outside the shortened length,
+the error count and the overall parity disagree, or a position falls in an
+all-zero predecessor. All flips of one slot commit together exactly L_D = 16
+cycles after issue. A read sees every commit of earlier cycles.
+
+The engine finds the error locator of degree nu <= t from S1 to S_(2t-1)
+and its nu roots. When ``P XOR (nu mod 2) = 1`` the extended parity bit
+``c_(2m-1)`` is in error as well, and the decode fails when nu plus that bit
+exceeds t. A zero syndrome with P = 1 flips only the extended parity bit.
+
+A commit of a flip at bit b toggles b, updates the syndrome of the component
+that found it and the syndrome of the crossing component (row-half flips of
+pair k cross into pair k+1, column-half flips into pair k-1).
+
+Each decode in flight records the positions that commits flip in its own
+component from its read cycle, inclusive, up to its commit cycle, whether they
+come from a crossing decode or from an earlier decode of the same component.
+It keeps two positions. At its commit the decode is dropped whole when one of
+its own positions is among the recorded ones or when more than two were
+recorded. Dropped decodes count in ``CNT_DECODE_DROP``.
+
+Configuration limit
+~~~~~~~~~~~~~~~~~~~
+
+A receive configuration is valid when
+``passes(m) * (W - 1) * 1280 <= E * m`` for all five m and every passes value
+is at least 1. The check runs at ``RX_COMMIT``. A configuration that fails is
+rejected with ``IRQ_STATUS.RX_CFG_REJECTED``, and the active configuration
+stays. Passes apply at the next receive frame boundary. When a commit changes
+W, W and all five passes values are held and applied together once the window
+is empty, after a drain, a loss or a reset, and the old pair of settings stays
+active until then. ``STATUS.RX_CFG_WAIT`` shows the wait.
+
+Output, latency and loss
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+With a continuous line, output of a block starts a fixed number of cycles
+after its own frame start, ``ceil(W * T) + OFFSET``, where OFFSET is a
+constant of the implementation below T and the same for every mode. The
+latency from line input to client output is then fixed per mode and the same
+for every error pattern and every frame. It is at most ``(W + 1) * T + 256``
+cycles.
+
+The output bit is the received bit XOR every committed flip. A corrected one
+is a received 1 that was flipped, and a corrected zero a received 0 that was
+flipped. Both count over information and parity bits in ``CNT_CORR_ONES`` and
+``CNT_CORR_ZEROS``. A block is uncorrectable when, at the moment its output
+starts, any row component of its own pair or any column component of the next
+pair has a nonzero syndrome. It counts in ``CNT_UNCORR`` and its client words
+carry ``o_rx_tuser``.
+
+When sync is lost, the period timer flywheels at the last frame length and the
+blocks already in the window are decoded and output at their normal time.
+After a loss, no new block enters until the last block received before the
+loss has left. The window and the period timer then restart at the next frame
+start, and frames skipped this way count in ``CNT_LOF_FRAMES``.
+
+Registers
+---------
+
+All registers are 32 bits wide at word addresses. APB transfers complete in
+the access phase with ``o_pready`` high, except while ``i_rst_n`` is low, when
+``o_pready`` is low. A transfer to an unmapped address, or to an address with
+``i_paddr[1:0]`` not zero, completes with ``o_pslverr`` high, reads 0 and
+writes nothing. ``i_pstrb`` masks the bytes of every write, including W1C, W1S
+and write-only registers. Reserved bits read 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 14 48
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D53_0001 HD, 0x4D53_0002 SD
+     - build identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ``TX_SRST``, 1 ``RX_SRST``
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - see fields
+     - 1:0 ``RX_STATE`` (0 hunt, 1 presync, 2 sync), 3:2 ``RX_ROTATION``
+       (0, 90, 180, 270 degrees), 4 ``TX_COMMIT_PENDING``, 5
+       ``RX_COMMIT_PENDING``, 6 ``TX_DRAIN``, 7 ``RX_CFG_WAIT``, 13:8
+       ``RX_MODE``, 14 ``RX_MODE_VALID``, 21:16 ``TX_MODE``
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 ``TX_CFG_APPLIED``, 1 ``TX_CFG_REJECTED``, 2 ``RX_CFG_APPLIED``, 3
+       ``RX_CFG_REJECTED``, 4 ``SYNC``, 5 ``LOF``, 6 ``LOM``, 7
+       ``HDR_ERROR``, 8 ``UNCORRECTABLE``, 9 ``TX_UNDERRUN``, 10
+       ``SD_OVERRUN``, 11 ``PRBS_ERROR``, 12 ``RX_MODE_CHANGE``
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x020
+     - ``TX_CFG``
+     - RW
+     - 0x0000_0008 HD, 0x0000_0001 SD
+     - 5:0 ``MODE``, 8 ``PRBS_EN``
+   * - 0x024
+     - ``TX_OH_USER``
+     - RW
+     - 0
+     - 31:0 user overhead
+   * - 0x028
+     - ``TX_COMMIT``
+     - W1S
+     - 0
+     - 0 ``COMMIT``: write 1 to request; reads 1 while pending
+   * - 0x02C
+     - ``TX_ACTIVE``
+     - RO
+     - 0x0000_0008 HD, 0x0000_0001 SD
+     - active ``TX_CFG``
+   * - 0x030
+     - ``RX_CFG``
+     - RW
+     - 0x0000_6007
+     - 3:0 ``WINDOW``, 8 ``PRBS_CHK_EN``, 15:12 ``TOL``
+   * - 0x034
+     - ``RX_PASSES``
+     - RW
+     - 0x0004_3322
+     - 3:0 passes at m = 256, 7:4 m = 320, 11:8 m = 384, 15:12 m = 448,
+       19:16 m = 512
+   * - 0x038
+     - ``RX_COMMIT``
+     - W1S
+     - 0
+     - 0 ``COMMIT``: write 1 to request; reads 1 while pending
+   * - 0x03C
+     - ``RX_ACTIVE``
+     - RO
+     - 0x0000_6007
+     - active ``RX_CFG``
+   * - 0x040
+     - ``RX_PASSES_ACTIVE``
+     - RO
+     - 0x0004_3322
+     - active ``RX_PASSES``
+   * - 0x044
+     - ``RX_OH_USER``
+     - RO
+     - 0
+     - ``user`` of the last received frame
+   * - 0x048
+     - ``RX_OH_STATUS``
+     - RO
+     - 0
+     - 7:0 last payload count, 8 ``remote_defect``, 9
+       ``remote_uncorrectable``, 15:10 remote mode from ``config_echo``
+   * - 0x050
+     - ``LATENCY``
+     - RO
+     - 0
+     - 15:0 cycles from the first line bit of the last block output to its
+       first client word
+   * - 0x060
+     - ``CNT_SNAPSHOT``
+     - WO
+     - 0
+     - write 1 to bit 0 to copy every counter into its snapshot
+   * - 0x100 + 8i
+     - ``CNT_<name>`` low
+     - RO
+     - 0
+     - bits 31:0 of snapshot i
+   * - 0x104 + 8i
+     - ``CNT_<name>`` high
+     - RO
+     - 0
+     - bits 63:32 of snapshot i
+
+.. list-table:: Counters
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - i
+     - Name
+     - Counts
+   * - 0
+     - ``CORR_ONES``
+     - received 1 bits flipped by the decoder
+   * - 1
+     - ``CORR_ZEROS``
+     - received 0 bits flipped by the decoder
+   * - 2
+     - ``UNCORR``
+     - uncorrectable blocks output
+   * - 3
+     - ``LOF``
+     - losses of frame
+   * - 4
+     - ``LOF_FRAMES``
+     - frame periods without a block entering the window after a loss
+   * - 5
+     - ``LOM``
+     - decoded headers whose index is not the predicted one
+   * - 6
+     - ``HDR_ERR``
+     - header errors
+   * - 7
+     - ``PRBS_ERR``
+     - PRBS31 bit errors
+   * - 8
+     - ``BIP_ERR``
+     - BIP-8 bit differences
+   * - 9
+     - ``TX_UNDERRUN``
+     - transmit line underrun cycles
+   * - 10
+     - ``SD_OVERRUN``
+     - SD frames that arrived too early
+   * - 11
+     - ``TX_FRAMES``
+     - frames started by the transmitter
+   * - 12
+     - ``RX_FRAMES``
+     - blocks output by the receiver
+   * - 13
+     - ``DECODE_DROP``
+     - decodes dropped by conflict arbitration
+   * - 14
+     - ``TX_WORDS``
+     - client words taken
+   * - 15
+     - ``RX_WORDS``
+     - client words delivered
+
+Shadow and commit
+~~~~~~~~~~~~~~~~~
+
+``TX_CFG`` and ``TX_OH_USER`` are the transmit shadow set, and ``RX_CFG``
+and ``RX_PASSES`` the receive shadow set. A write of 1 to a commit register
+marks the set pending. The transmitter applies its pending set at its next
+frame boundary (the start of a frame header), and the receiver at its next
+frame boundary (a frame start in the receive stream, or at once when not in
+sync). A direction held in soft reset applies its set in the cycle after the
+commit write, so the active set reads back changed from the second cycle
+after the write. Applying sets ``IRQ_STATUS.TX_CFG_APPLIED`` or ``RX_CFG_APPLIED``.
+
+A transmit set whose mode is invalid, or an SD mode in the HD build (an HD
+mode in the SD build), is rejected at the commit: ``TX_CFG_REJECTED`` is set,
+nothing is pending (an earlier pending commit is cleared too) and the active
+set stays. A receive set is checked against the configuration limit at the
+commit in the same way. Because the shadow can be written while a commit is
+pending, the set is checked again when it is applied, and a set that fails
+then is rejected in the same way.
+
+Where a software access and a hardware update meet:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - W1C of an ``IRQ_STATUS`` bit in the cycle hardware sets it
+     - the bit stays set
+   * - shadow write in the cycle the set is applied
+     - the applied set holds the value from before the write; the new value
+       stays in the shadow and needs another commit
+   * - commit write while a commit is pending
+     - one commit stays pending; the set applied is the shadow at the
+       boundary
+   * - commit write in the cycle the set is applied
+     - the commit stays pending and the shadow is applied again at the next
+       boundary
+   * - ``CNT_SNAPSHOT`` in a cycle in which a counter increments
+     - the snapshot holds the value before the increment; the increment is
+       kept in the live counter
+   * - read of a snapshot half
+     - returns the snapshot; both halves come from the same snapshot
+   * - soft reset bit written while a commit is pending
+     - the set is applied in the cycle after the ``CTRL`` write, the cycle in
+       which the reset takes effect
+
+Counters are 64 bits, count from ``i_rst_n``, wrap at 2^64 and are not
+cleared by the soft resets. Counters that the built units do not drive yet
+read 0.
