@@ -1,0 +1,231 @@
+// Commit front end of the syndrome store: own terms per engine and hit vectors per index.
+module msn_hd_synd_commit
+  import msn_hd_synd_pkg::*;
+#(
+    parameter int GF_M = 10,
+    parameter int GF_POLY = 'h409,
+    parameter int NUM_S = 4,
+    parameter int M_MAX = 512,
+    parameter int M_NUM = 5,
+    parameter int M_STEP = 64,
+    parameter int E = 64,
+    parameter int T_MAX = 4,
+    parameter int SLOTS = 9,
+    localparam int SLOT_IDX_W = $clog2(SLOTS),
+    localparam int M_SEL_W = (M_NUM > 1) ? $clog2(M_NUM) : 1,
+    localparam int ROW_W = $clog2(M_MAX),
+    localparam int POS_W = ROW_W + 1,
+    localparam int E_IDX_W = $clog2(E),
+    localparam int GROUPS = M_MAX / E,
+    localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1,
+    localparam int SYND_BITS = GF_M * NUM_S + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                                        i_valid,
+    input logic [SLOT_IDX_W-1:0]                       i_pair,
+    input logic [     ROW_W-1:0]                       i_first,
+    input logic [   M_SEL_W-1:0]                       i_m_sel,
+    input logic [SLOT_IDX_W-1:0]                       i_prev,
+    input logic                                        i_prev_valid,
+    input logic [SLOT_IDX_W-1:0]                       i_next,
+    input logic                                        i_next_valid,
+    input logic [         E-1:0][T_MAX-1:0]            i_flip_valid,
+    input logic [         E-1:0][T_MAX-1:0][POS_W-1:0] i_pos,
+
+    output logic                                           o_valid,
+    output logic [SLOT_IDX_W-1:0]                          o_pair,
+    output logic [SLOT_IDX_W-1:0]                          o_prev,
+    output logic                                           o_prev_valid,
+    output logic [SLOT_IDX_W-1:0]                          o_next,
+    output logic                                           o_next_valid,
+    output logic [    GROUPS-1:0]                          o_own_group,
+    output logic [         E-1:0][SYND_BITS-1:0]           o_own_synd,
+    output logic [     M_MAX-1:0][        E-1:0]           o_row_hits,
+    output logic [     M_MAX-1:0][        E-1:0]           o_column_hits,
+    output logic [         E-1:0]                          o_column_enable,
+    output logic [     NUM_S-1:0][     GF_M-1:0][GF_M-1:0] o_row_scale,
+    output logic [     NUM_S-1:0][     GF_M-1:0][GF_M-1:0] o_column_scale
+);
+
+  // TABLES
+  localparam logic [SYND_GF_M_MAX:0] POLY = (SYND_GF_M_MAX + 1)'(GF_POLY);
+
+  typedef logic [M_NUM-1:0][15:0] mode_table_t;
+  typedef logic [NUM_S-1:0][SYND_GF_SIZE_MAX-1:0][SYND_GF_M_MAX-1:0] pow_tables_t;
+
+  function automatic mode_table_t m_values();
+    mode_table_t values;
+    for (int v = 0; v < M_NUM; v++) values[v] = 16'(synd_m_value(M_MAX, M_STEP, M_NUM, v));
+    return values;
+  endfunction
+
+  function automatic pow_tables_t pow_tables();
+    pow_tables_t tables;
+    for (int s = 0; s < NUM_S; s++) tables[s] = synd_pow_table(GF_M, GF_POLY, 2 * s + 1);
+    return tables;
+  endfunction
+
+  localparam mode_table_t M_VALUE = m_values();
+  localparam pow_tables_t POW = pow_tables();
+
+  // MODE
+  logic [POS_W-1:0] m_value;
+  logic [ GF_M-1:0] own_base;  // 2m - 2
+  logic [ GF_M-1:0] row_scale_exponent;
+  logic [ GF_M-1:0] column_scale_exponent;
+  logic             last_group;
+
+  always_comb begin
+    m_value = '0;
+    for (int v = 0; v < M_NUM; v++) begin
+      if (i_m_sel == M_SEL_W'(v)) m_value = POS_W'(M_VALUE[v]);
+    end
+    own_base = GF_M'(2 * m_value - 2);
+    row_scale_exponent = own_base - GF_M'(i_first);
+    column_scale_exponent = GF_M'(m_value) - GF_M'(2) - GF_M'(i_first);
+    last_group = POS_W'(i_first) == m_value - POS_W'(E);
+  end
+
+  // FLIP DECODE
+  logic [E-1:0][T_MAX-1:0]            row_half;
+  logic [E-1:0][T_MAX-1:0][ROW_W-1:0] index;
+  logic [E-1:0][T_MAX-1:0]            parity_only;
+  logic [E-1:0][T_MAX-1:0][ GF_M-1:0] exponent;
+
+  always_comb begin
+    for (int e = 0; e < E; e++) begin
+      for (int t = 0; t < T_MAX; t++) begin
+        row_half[e][t]    = i_pos[e][t] >= m_value;
+        index[e][t]       = row_half[e][t] ? ROW_W'(i_pos[e][t] - m_value) : ROW_W'(i_pos[e][t]);
+        parity_only[e][t] = i_pos[e][t] == POS_W'(2 * m_value - 1);
+        exponent[e][t]    = own_base - GF_M'(i_pos[e][t]);
+      end
+    end
+  end
+
+  // SLOT SCALES
+  // Column i of a scale matrix is the per-slot constant times alpha^i.
+  logic [NUM_S-1:0][GF_M-1:0][GF_M-1:0] row_scale;
+  logic [NUM_S-1:0][GF_M-1:0][GF_M-1:0] column_scale;
+
+  always_comb begin
+    for (int s = 0; s < NUM_S; s++) begin
+      for (int i = 0; i < GF_M; i++) begin
+        row_scale[s][i] = GF_M'(synd_gf_mul(GF_M, POLY, POW[s][row_scale_exponent], POW[0][i]));
+        column_scale[s][i] =
+            GF_M'(synd_gf_mul(GF_M, POLY, POW[s][column_scale_exponent], POW[0][i]));
+      end
+    end
+  end
+
+  // INPUT STAGE
+  logic                                        valid_r;
+  logic [SLOT_IDX_W-1:0]                       pair_r;
+  logic [SLOT_IDX_W-1:0]                       prev_r;
+  logic                                        prev_valid_r;
+  logic [SLOT_IDX_W-1:0]                       next_r;
+  logic                                        next_valid_r;
+  logic [   GROUP_W-1:0]                       group_r;
+  logic                                        last_group_r;
+  logic [         E-1:0][T_MAX-1:0]            flip_valid_r;
+  logic [         E-1:0][T_MAX-1:0]            row_half_r;
+  logic [         E-1:0][T_MAX-1:0][ROW_W-1:0] index_r;
+  logic [         E-1:0][T_MAX-1:0]            parity_only_r;
+  logic [         E-1:0][T_MAX-1:0][ GF_M-1:0] exponent_r;
+  logic [     NUM_S-1:0][ GF_M-1:0][ GF_M-1:0] row_scale_r;
+  logic [     NUM_S-1:0][ GF_M-1:0][ GF_M-1:0] column_scale_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r      <= 1'b0;
+      pair_r       <= '0;
+      prev_r       <= '0;
+      prev_valid_r <= 1'b0;
+      next_r       <= '0;
+      next_valid_r <= 1'b0;
+      group_r      <= '0;
+      last_group_r <= 1'b0;
+      flip_valid_r <= '0;
+    end else begin
+      valid_r <= i_valid;
+      if (i_valid) begin
+        pair_r       <= i_pair;
+        prev_r       <= i_prev;
+        prev_valid_r <= i_prev_valid;
+        next_r       <= i_next;
+        next_valid_r <= i_next_valid;
+        group_r      <= GROUP_W'(i_first >> E_IDX_W);
+        last_group_r <= last_group;
+        flip_valid_r <= i_flip_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      row_half_r     <= row_half;
+      index_r        <= index;
+      parity_only_r  <= parity_only;
+      exponent_r     <= exponent;
+      row_scale_r    <= row_scale;
+      column_scale_r <= column_scale;
+    end
+  end
+
+  // OWN TERMS
+  always_comb begin
+    o_own_synd = '0;
+    for (int e = 0; e < E; e++) begin
+      for (int t = 0; t < T_MAX; t++) begin
+        if (valid_r && flip_valid_r[e][t]) begin
+          o_own_synd[e][SYND_BITS-1] = ~o_own_synd[e][SYND_BITS-1];
+          if (!parity_only_r[e][t]) begin
+            for (int s = 0; s < NUM_S; s++) begin
+              o_own_synd[e][s*GF_M+:GF_M] = o_own_synd[e][s*GF_M+:GF_M]
+                                          ^ GF_M'(POW[s][exponent_r[e][t]]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // HIT VECTORS
+  always_comb begin
+    for (int u = 0; u < M_MAX; u++) begin
+      o_row_hits[u]    = '0;
+      o_column_hits[u] = '0;
+    end
+    for (int e = 0; e < E; e++) begin
+      for (int t = 0; t < T_MAX; t++) begin
+        if (valid_r && flip_valid_r[e][t]) begin
+          if (row_half_r[e][t]) o_row_hits[index_r[e][t]][e] = 1'b1;
+          else o_column_hits[index_r[e][t]][e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // The column flip of component m-1 lands on the extended parity bit of the crossing component.
+  always_comb begin
+    o_column_enable = '1;
+    o_column_enable[E-1] = !last_group_r;
+  end
+
+  always_comb begin
+    o_own_group = '0;
+    o_own_group[group_r] = valid_r;
+  end
+
+  assign o_valid        = valid_r;
+  assign o_pair         = pair_r;
+  assign o_prev         = prev_r;
+  assign o_prev_valid   = prev_valid_r;
+  assign o_next         = next_r;
+  assign o_next_valid   = next_valid_r;
+  assign o_row_scale    = row_scale_r;
+  assign o_column_scale = column_scale_r;
+
+endmodule
