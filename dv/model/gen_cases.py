@@ -1,0 +1,336 @@
+#!/usr/bin/env python3
+import os
+
+# Threaded BLAS spins and stalls on a loaded machine, and every product here is small.
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+import argparse
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import msn_model as mm
+
+FILE_LIMIT = 1 << 20
+FLUSH_FRAMES = mm.RX_WINDOW_MAX + 2
+QUIET_BEFORE_SLIP = mm.RX_WINDOW_MAX + 1
+QUIET_AFTER_LOSS = mm.RX_WINDOW_MAX + 4
+ROTATION_CODE = {0: 0, 90: 1, 180: 2, 270: 3}
+
+
+@dataclass
+class FramePlan:
+    count: int = 0
+    header_flips: tuple = ()
+    align_flips: tuple = ()
+    note: str = ""
+
+
+@dataclass
+class Slip:
+    frame: int
+    bit: int
+    n: int
+
+
+@dataclass
+class Case:
+    name: str
+    mode: int
+    plan: list
+    offset: int = 0
+    rotation: int = 0
+    slips: list = field(default_factory=list)
+    invalid_rate: float = 0.0
+    seed: int = 1
+    user: int = 0
+    expect: dict = field(default_factory=dict)
+    lock_only: bool = False
+    notes: list = field(default_factory=list)
+
+
+# ERROR PATTERNS
+def spread_flips(rng, parts: tuple) -> tuple:
+    """Alignment bits to invert, given how many errors go into each 16-bit part."""
+    out = []
+    for q, count in enumerate(parts):
+        out += (16 * q + rng.choice(16, count, replace=False)).tolist()
+    return tuple(sorted(out))
+
+
+def quiet(n: int) -> list:
+    return [FramePlan() for _ in range(n)]
+
+
+# CASES
+def case_clean_m512t2() -> Case:
+    mode = mm.mode_value(512, 2)
+    cmax = mm.mode_info(mode).count_max
+    traffic = [cmax, 178, 178, 177, 178, 178, 1, 178, 177, 178, 178, 178, 0, 178, 177, 178,
+               178, 178, 177, 178]
+    plan = quiet(2) + [FramePlan(c) for c in traffic] + quiet(FLUSH_FRAMES)
+    return Case("rx_clean_m512t2", mode, plan, user=0x5EED_0512)
+
+
+def case_rot270_straddle() -> Case:
+    mode = mm.mode_value(256, 4)
+    plan = quiet(2) + [FramePlan(49), FramePlan(30), FramePlan(49), FramePlan(1)] + quiet(FLUSH_FRAMES)
+    return Case("rx_rot270_straddle", mode, plan, offset=mm.HD_LINE_W - 32, rotation=270,
+                user=0x0270_0256,
+                notes=["the alignment word of frame 0 covers bits 1248..1279 of line word 0 and "
+                       "bits 0..31 of line word 1"])
+
+
+OFFSETS = (0, 1, 2, 63, 64, 640, 1215, 1216, 1279)
+
+
+def case_offset(offset: int, n: int) -> Case:
+    mode = mm.mode_value(256, mm.T_VALUES[n % 3])
+    rotation = mm.ROTATIONS[n % 4]
+    return Case(f"rx_offsets/o{offset:04d}", mode, quiet(3), offset=offset, rotation=rotation,
+                user=0x0FF5_0000 + offset, lock_only=True, seed=100 + n)
+
+
+def case_loss5() -> Case:
+    rng = np.random.default_rng(55)
+    mode = mm.mode_value(256, 2)
+
+    def at_tol():
+        return spread_flips(rng, (2, 2, 1, 1))
+
+    def over_tol():
+        return spread_flips(rng, (2, 2, 2, 1))
+
+    plan = quiet(2)
+    plan += [FramePlan(20, align_flips=at_tol(), note="6 alignment errors, good")]
+    plan += [FramePlan(25, align_flips=over_tol(), note="7 alignment errors, bad") for _ in range(4)]
+    plan += [FramePlan(49, note="good")]
+    plan += [FramePlan(10, align_flips=at_tol(), note="6 alignment errors, good")]
+    plan += [FramePlan(30, align_flips=over_tol(), note="7 alignment errors, bad") for _ in range(4)]
+    plan += [FramePlan(0, align_flips=over_tol(), note="7 alignment errors, fifth bad word, loss")]
+    plan += quiet(QUIET_AFTER_LOSS)
+    return Case("rx_loss5", mode, plan, user=0x1055_0005,
+                expect=dict(cnt_lof=1, cnt_hdr_err=0, cnt_lom=0, cnt_bip_err=0),
+                notes=["RX_CFG.TOL must keep its reset value of 6, because good words carry 6 "
+                       "errors and bad words 7 with every 16-bit part hit"])
+
+
+def case_hdr_err() -> Case:
+    rng = np.random.default_rng(77)
+    mode = mm.mode_value(256, 3)
+
+    def flips(count, allowed=range(64, 127)):
+        return tuple(sorted(rng.choice(list(allowed), count, replace=False).tolist()))
+
+    plan = quiet(2) + [
+        FramePlan(49, flips(3, range(64, 109)), note="3 errors in the field word, decodes"),
+        FramePlan(30, flips(4), note="4 errors, header error"),
+        FramePlan(49, flips(3, range(109, 127)), note="3 errors in the BCH parity, decodes"),
+        FramePlan(20, flips(3) + (127,), note="4 errors with bit 127, header error"),
+        FramePlan(49, flips(2) + (127,), note="2 errors and bit 127, decodes"),
+        FramePlan(40, (64, 65, 66, 67), note="4 adjacent errors, header error"),
+        FramePlan(49, (127,), note="bit 127 alone, decodes"),
+        FramePlan(12, flips(3), note="3 errors, decodes"),
+        FramePlan(49, flips(4), note="4 errors, header error"),
+        FramePlan(25, flips(4), note="4 errors, second header error in a row"),
+        FramePlan(33, note="clean"),
+    ] + quiet(FLUSH_FRAMES)
+    return Case("rx_hdr_err", mode, plan, offset=100, invalid_rate=0.02, user=0x4D52_0003,
+                expect=dict(cnt_hdr_err=5, cnt_lof=0, cnt_lom=0, cnt_bip_err=0),
+                notes=["frames with header errors keep their place in the chain, so all their "
+                       "words are expected",
+                       "the frame with 2 errors and bit 127 decodes when the extended parity bit "
+                       "counts as one of the three correctable errors"])
+
+
+def case_slip() -> Case:
+    mode = mm.mode_value(256, 2)
+    plan = quiet(2) + [FramePlan(c) for c in (49, 44, 45, 44)] + quiet(QUIET_BEFORE_SLIP)
+    first = len(plan)
+    plan += quiet(5 + QUIET_AFTER_LOSS) + [FramePlan(c) for c in (45, 44, 49, 44)]
+    plan += quiet(QUIET_BEFORE_SLIP)
+    second = len(plan)
+    plan += quiet(5 + QUIET_AFTER_LOSS) + [FramePlan(c) for c in (44, 45, 44, 49)]
+    plan += quiet(FLUSH_FRAMES)
+    return Case("rx_slip", mode, plan, slips=[Slip(first, 30000, 5), Slip(second, 41000, -3)],
+                user=0x511F_0256, expect=dict(cnt_lof=2),
+                notes=["frames near each slip carry no payload, because the blocks decoded "
+                       "together with the corrupt blocks are not predicted yet",
+                       "words from the corrupt blocks themselves may appear at each gap"])
+
+
+def all_cases() -> dict:
+    cases = {c.name: c for c in (case_clean_m512t2(), case_rot270_straddle(), case_loss5(),
+                                 case_hdr_err(), case_slip())}
+    cases["rx_offsets"] = [case_offset(o, n) for n, o in enumerate(OFFSETS)]
+    return cases
+
+
+COMMITTED = ("rx_rot270_straddle", "rx_offsets", "rx_loss5", "rx_hdr_err")
+BUILD_TIME = ("rx_clean_m512t2", "rx_slip")
+
+
+# STREAM BUILD
+def build(case: Case):
+    rng = np.random.default_rng([case.seed, 7])
+    tx = mm.Transmitter()
+    frames, sent, starts = [], [], []
+    n_words = 0
+    pos = 0
+    for plan in case.plan:
+        words = mm.client_words(n_words, plan.count, case.seed)
+        n_words += plan.count
+        fr = tx.frame(case.mode, plan.count, words, user=case.user)
+        bits = fr.bits.copy()
+        bits[list(plan.align_flips) + list(plan.header_flips)] ^= 1
+        frames.append(bits)
+        sent.append(words)
+        starts.append(pos)
+        pos += len(bits)
+
+    # The receiver decodes every header whose 128 bits arrive, so the rest of the last line
+    # word carries the start of one more quiet frame rather than padding.
+    frames.append(tx.frame(case.mode, 0, user=case.user).bits)
+    stream = mm.start_offset(np.concatenate(frames), case.offset, rng)
+    stream = mm.rotate(stream, case.rotation)
+    for slip in sorted(case.slips, key=lambda s: -s.frame):
+        stream = mm.bit_slip(stream, case.offset + starts[slip.frame] + mm.HDR_W + slip.bit,
+                             slip.n, rng)
+    rx_starts = []
+    for s in starts:
+        shift = sum(slip.n for slip in case.slips if starts[slip.frame] + mm.HDR_W + slip.bit < s)
+        rx_starts.append(case.offset + s + shift)
+    end = rx_starts[-1] + len(frames[-2])
+    line = stream[:-(-end // mm.HD_LINE_W) * mm.HD_LINE_W].reshape(-1, mm.HD_LINE_W)
+    invalid = {}
+    if case.invalid_rate:
+        for w in np.flatnonzero(rng.random(len(line)) < case.invalid_rate):
+            invalid[int(w)] = int(rng.integers(1, 4))
+    return line, invalid, sent, rx_starts
+
+
+def expect(case: Case, line: np.ndarray, sent: list, starts: list):
+    res = mm.receive(line.reshape(-1))
+    hunts = [e for e in res.events if e[0] == "hunt"]
+    if not hunts or hunts[0][1:] != (case.offset, case.rotation):
+        raise RuntimeError(f"{case.name}: first hunt match {hunts[:1]}, expected offset "
+                           f"{case.offset} rotation {case.rotation}")
+    index = {p: i for i, p in enumerate(starts)}
+    delivered = set()
+    for f in res.frames:
+        tx_index = index.get(f.position)
+        if f.status == "delivered":
+            if tx_index is None or not np.array_equal(f.words, sent[tx_index]):
+                raise RuntimeError(f"{case.name}: delivered frame at bit {f.position} does not "
+                                   "carry the words sent in it")
+            delivered.add(tx_index)
+        elif tx_index is not None and case.plan[tx_index].count:
+            raise RuntimeError(f"{case.name}: frame {tx_index} carries words but its delivery is "
+                               f"not specified ({f.reason})")
+    lost = [i for i, p in enumerate(case.plan) if p.count and i not in delivered]
+    if lost:
+        raise RuntimeError(f"{case.name}: traffic frames {lost} are not delivered by the model")
+    return res
+
+
+def write_case(case: Case, folder: Path, command: str) -> list:
+    line, invalid, sent, starts = build(case)
+    res = expect(case, line, sent, starts)
+    words, gaps = res.expected()
+    folder.mkdir(parents=True, exist_ok=True)
+    mm.write_line_file(folder / "rx_line.hex", line, comment=command, invalid_before=invalid)
+    mm.write_client_file(folder / "rx_expect.hex", words, np.zeros(len(words), np.uint8),
+                         comment=command)
+
+    md = mm.mode_info(case.mode)
+    sync = [e for e in res.events if e[0] == "sync"]
+    lines = [
+        f"# {command}",
+        f"case={case.name}",
+        f"mode=0x{case.mode:02x}",
+        f"mode_name={md.name}",
+        f"frames={len(case.plan)}",
+        f"frame_bits={md.frame_bits}",
+        f"line_words={len(line)}",
+        f"invalid_cycles={sum(invalid.values())}",
+        f"offset={case.offset}",
+        f"rotation={case.rotation}",
+        f"slips={' '.join(f'{s.frame}:{s.bit}:{s.n:+d}' for s in case.slips) or 'none'}",
+        f"rx_cfg=reset values (WINDOW {mm.RX_WINDOW_DEFAULT}, TOL {mm.RX_TOL_DEFAULT})",
+        f"tx_words={sum(p.count for p in case.plan)}",
+        f"expect_words={len(words)}",
+        f"expect_gaps={','.join(str(g) for g in gaps) or 'none'}",
+        f"expect_sync_frame={(sync[0][1] - case.offset) // md.frame_bits if sync else 'none'}",
+        f"expect_rx_state=2",
+        f"expect_rx_rotation={ROTATION_CODE[case.rotation]}",
+        f"expect_rx_mode=0x{case.mode:02x}",
+        f"expect_rx_oh_user=0x{case.user:08x}",
+    ]
+    exp = dict(cnt_hdr_err=0, cnt_lof=0, cnt_lom=0, cnt_bip_err=0) if not case.slips else {}
+    exp.update(case.expect)
+    for key in ("cnt_hdr_err", "cnt_lof", "cnt_lom", "cnt_bip_err"):
+        if key in exp and exp[key] != res.counters[key[4:]]:
+            raise RuntimeError(f"{case.name}: model counts {key} = {res.counters[key[4:]]}, "
+                               f"plan expects {exp[key]}")
+    if not gaps:
+        exp["cnt_rx_words"] = len(words)
+        exp["cnt_uncorr"] = 0
+    lines += [f"expect_{k}={v}" for k, v in sorted(exp.items())]
+    if case.lock_only:
+        lines.append("note=no payload, so only the receive state and counters are checked")
+    lines += [f"note={n}" for n in case.notes]
+    for i, p in enumerate(case.plan):
+        if p.note or p.header_flips or p.align_flips:
+            what = [p.note] if p.note else []
+            if p.align_flips:
+                what.append("alignment bits " + " ".join(map(str, p.align_flips)))
+            if p.header_flips:
+                what.append("header bits " + " ".join(map(str, p.header_flips)))
+            lines.append(f"frame_{i}={'; '.join(what)}")
+    (folder / "case.txt").write_text("\n".join(lines) + "\n")
+    out = []
+    for name in ("rx_line.hex", "rx_expect.hex", "case.txt"):
+        size = (folder / name).stat().st_size
+        out.append((folder / name, size))
+    return out
+
+
+def main(argv=None) -> int:
+    ap = argparse.ArgumentParser(description="Write receive-side test cases from the model.")
+    ap.add_argument("cases", nargs="*", help="case names (default: the committed set)")
+    ap.add_argument("--out", type=Path, help="folder that receives one folder per case")
+    ap.add_argument("--build-time", action="store_true", help="write the large cases instead")
+    ap.add_argument("--list", action="store_true")
+    args = ap.parse_args(argv)
+
+    cases = all_cases()
+    if args.list:
+        for name in cases:
+            print(name, "(committed)" if name in COMMITTED else "(build time)")
+        return 0
+    if args.out is None:
+        ap.error("--out is required")
+    names = args.cases or (BUILD_TIME if args.build_time else COMMITTED)
+    command = " ".join(["python3", "dv/model/gen_cases.py"] + (argv if argv is not None else sys.argv[1:]))
+    status = 0
+    for name in names:
+        if name not in cases:
+            print(f"unknown case {name}")
+            return 1
+        group = cases[name] if isinstance(cases[name], list) else [cases[name]]
+        for case in group:
+            folder = args.out / case.name
+            for path, size in write_case(case, folder, command):
+                flag = "  over 1 MB" if size >= FILE_LIMIT else ""
+                print(f"{path} {size} bytes{flag}")
+                if flag and name in COMMITTED:
+                    status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
