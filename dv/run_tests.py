@@ -1,0 +1,102 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+
+
+def load_tests(path):
+    tests = []
+    for line in Path(path).read_text().splitlines():
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        name, group, checks, *plusargs = line.split()
+        tests.append((name, group, checks, plusargs))
+    return tests
+
+
+def load_known(path):
+    known = {}
+    if path and Path(path).exists():
+        for line in Path(path).read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def run_test(test, sim, build, cases):
+    name, _, checks, plusargs = test
+    plusargs = [arg.replace("{cases}", str(cases)) for arg in plusargs]
+    out = build / name
+    out.mkdir(parents=True, exist_ok=True)
+    start = time.time()
+    cmd = [str(sim), "+verilator+rand+reset+2", f"+dump={out}"] + plusargs
+    seed = next((arg.split("=", 1)[1] for arg in plusargs if arg.startswith("+seed=")), "1")
+    cmd.insert(2, f"+verilator+seed+{seed}")
+    with open(out / "sim.log", "w") as log:
+        sim_result = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    text = (out / "sim.log").read_text(errors="replace")
+    if sim_result.returncode != 0 or not re.search(r"^TEST PASSED", text, re.M):
+        lines = [line for line in text.splitlines() if line.strip()]
+        errors = [line for line in lines if "%Fatal" in line or "%Error" in line]
+        reason = (errors or lines[-1:] or ["no output"])[0]
+        return name, False, f"simulation: {reason}", time.time() - start
+    if checks != "none":
+        for check in checks.split(","):
+            kind, arg = re.fullmatch(r"(\w+)\((.*)\)", check).groups()
+            target = arg.format(dir=out)
+            with open(out / f"{kind}.log", "a") as log:
+                result = subprocess.run([sys.executable, str(ROOT / f"dv/model/{kind}.py"), target],
+                                        cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+            if result.returncode != 0:
+                lines = (out / f"{kind}.log").read_text(errors="replace").splitlines()
+                return name, False, f"{kind}: {lines[-1] if lines else 'no output'}", time.time() - start
+    return name, True, "", time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("tests")
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--only", nargs="*")
+    parser.add_argument("--cases", default=str(ROOT / "build/cases"))
+    parser.add_argument("--known", default=str(ROOT / "dv/tests/known_failures.txt"))
+    args = parser.parse_args()
+
+    tests = [test for test in load_tests(args.tests) if not args.only or test[0] in args.only]
+    if not tests:
+        print("no test selected")
+        sys.exit(1)
+    known = load_known(args.known)
+    build = Path(args.build).resolve()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda test: run_test(test, Path(args.sim).resolve(), build, Path(args.cases).resolve()), tests))
+
+    passed = failed = known_failed = 0
+    for name, ok, detail, seconds in results:
+        if ok:
+            passed += 1
+            verdict = "PASS" if name not in known else "PASS (listed as known issue, now passing)"
+        elif name in known:
+            known_failed += 1
+            verdict = f"KNOWN ISSUE ({known[name]}) {detail}"
+        else:
+            failed += 1
+            verdict = f"FAIL {detail}"
+        print(f"{name:24s} {seconds:7.1f} s  {verdict}")
+    if known_failed:
+        print(f"{known_failed} listed known-issue tests failed and do not fail the run")
+    print(f"{passed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
