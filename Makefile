@@ -1,0 +1,76 @@
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+ENGINES ?= 16
+
+HD_F := rtl/msn_fec_hd.f
+HD_TOP := msn_fec_hd
+# Units built ahead of the decoder integration, linted on their own
+LINT_UNITS := msn_hd_engine msn_hd_window msn_hd_syndrome_store
+
+VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS)
+
+UNIT_TESTS := $(basename $(notdir $(wildcard dv/tb/unit/tb_*.sv)))
+
+.PHONY: all lint elab test unit top model mutants mutants-draw synth pnr clean
+
+all: lint test elab
+
+# LINT
+lint:
+	verilator --lint-only -Wall rtl/msn_lint.vlt -f $(HD_F) --top-module $(HD_TOP)
+	slang -q -f $(HD_F) --top $(HD_TOP)
+	for unit in $(LINT_UNITS); do \
+	  verilator --lint-only -Wall rtl/msn_lint.vlt -f $(HD_F) --top-module $$unit || exit 1; \
+	  slang -q -f $(HD_F) --top $$unit || exit 1; \
+	done
+
+# ELABORATION CHECKS
+elab:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/hd.log -p "read_slang -D SYNTHESIS -f $(HD_F) --top $(HD_TOP); \
+	  hierarchy -check -top $(HD_TOP); proc; flatten; opt_clean; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+
+# TESTS
+test: model unit top
+
+model:
+	$(PYTHON) -m pytest -q dv/model
+
+unit: $(addprefix $(BUILD)/unit/,$(addsuffix /run.ok,$(UNIT_TESTS)))
+
+$(BUILD)/unit/%/run.ok: dv/tb/unit/%.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F)
+	mkdir -p $(BUILD)/unit/$*
+	$(VERILATOR_SIM) -f $(HD_F) $< --top-module $* -Mdir $(BUILD)/unit/$* > $(BUILD)/unit/$*/build.log
+	$(BUILD)/unit/$*/V$* +verilator+rand+reset+2 +verilator+seed+1 +seed=1 | tee $(BUILD)/unit/$*/run.log
+	grep -q "^TEST PASSED" $(BUILD)/unit/$*/run.log
+	touch $@
+
+top: $(BUILD)/top/Vtb_msn_fec_hd $(BUILD)/cases/done
+	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top --cases $(BUILD)/cases --jobs $(JOBS) dv/tests/tests.txt
+
+# Receive cases too large to commit
+$(BUILD)/cases/done: dv/model/gen_cases.py dv/model/msn_model.py
+	mkdir -p $(BUILD)/cases
+	$(PYTHON) dv/model/gen_cases.py --build-time --out $(BUILD)/cases
+	touch $@
+
+$(BUILD)/top/Vtb_msn_fec_hd: $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv) $(HD_F)
+	mkdir -p $(BUILD)/top
+	$(VERILATOR_SIM) -f $(HD_F) -f dv/tb/tb.f --top-module tb_msn_fec_hd -GENGINES=$(ENGINES) -Mdir $(BUILD)/top > $(BUILD)/top/build.log
+
+# MUTANTS
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+
+# SYNTHESIS (outside CI)
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
+clean:
+	rm -rf $(BUILD)
