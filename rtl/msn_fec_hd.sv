@@ -35,78 +35,78 @@ module msn_fec_hd
 );
 
   // REGISTER BLOCK SIGNALS
-  logic                                tx_srst;
-  logic                                rx_srst;
-  tx_cfg_t                             tx_active;
-  logic                                tx_pending;
-  logic                                tx_apply;
+  logic                                           tx_srst;
+  logic                                           rx_srst;
+  tx_cfg_t                                        tx_active;
+  logic                                           tx_pending;
+  logic                                           tx_apply;
   // Shadow sets are for software only. Window, passes and PRBS check wait for the decoder and checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  tx_cfg_t                             tx_shadow;
-  rx_cfg_t                             rx_active;
-  rx_cfg_t                             rx_shadow;
+  tx_cfg_t                                        tx_shadow;
+  rx_cfg_t                                        rx_active;
+  rx_cfg_t                                        rx_shadow;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                rx_pending;
-  logic                                rx_apply;
-  logic                                snapshot;
-  logic    [CNT_NUM-1:0][    CNT_W-1:0] snapshot_values;
-  logic    [CNT_NUM-1:0][CNT_ADD_W-1:0] cnt_add;
-  logic    [IRQ_NUM-1:0]                irq_set;
+  logic                                           rx_pending;
+  logic                                           rx_apply;
+  logic                                           snapshot;
+  logic         [     CNT_NUM-1:0][    CNT_W-1:0] snapshot_values;
+  logic         [     CNT_NUM-1:0][CNT_ADD_W-1:0] cnt_add;
+  logic         [     IRQ_NUM-1:0]                irq_set;
 
   // TRANSMIT SIGNALS
-  logic    [ FIFO_LEVEL_W-1:0]          ingress_level;
-  logic    [              1:0]          ingress_head_valid;
-  logic    [              1:0][CLIENT_W-1:0] ingress_head_data;
-  logic    [              1:0]          ingress_pop;
-  logic                                tx_word_taken;
-  logic                                build_valid;
-  logic                                build_ready;
-  logic    [       BEAT_W-1:0]          build_data;
-  tx_beat_t                            build_beat;
-  logic                                coded_valid;
-  logic                                coded_ready;
-  logic    [       BEAT_W-1:0]          coded_data;
-  tx_beat_t                            coded_beat;
-  logic                                tx_frame_start;
-  logic                                tx_drain;
-  mode_t                               tx_line_mode;
-  logic                                tx_underrun;
-  logic                                remote_uncorrectable_r;
+  logic         [FIFO_LEVEL_W-1:0]                ingress_level;
+  logic         [             1:0]                ingress_head_valid;
+  logic         [             1:0][ CLIENT_W-1:0] ingress_head_data;
+  logic         [             1:0]                ingress_pop;
+  logic                                           tx_word_taken;
+  logic                                           build_valid;
+  logic                                           build_ready;
+  logic         [      BEAT_W-1:0]                build_data;
+  tx_beat_t                                       build_beat;
+  logic                                           coded_valid;
+  logic                                           coded_ready;
+  logic         [      BEAT_W-1:0]                coded_data;
+  tx_beat_t                                       coded_beat;
+  logic                                           tx_frame_start;
+  logic                                           tx_drain;
+  mode_t                                          tx_line_mode;
+  logic                                           tx_underrun;
+  logic                                           remote_uncorrectable_r;
 
   // RECEIVE SIGNALS
-  logic    [    HD_LINE_W-1:0]          align_data;
-  logic                                align_valid;
-  logic                                align_frame_start;
-  logic    [   LINE_POS_W-1:0]          align_frame_pos;
-  logic                                align_sync;
-  m_sel_e                              align_m_sel;
-  align_state_e                        align_state;
-  logic    [              1:0]          align_rotation;
-  logic                                align_loss;
-  logic                                align_sync_gained;
-  logic                                len_update;
-  m_sel_e                              len_m_sel;
-  logic                                block_valid;
-  logic    [       BEAT_W-1:0]          block_data;
-  rx_beat_t                            block_beat;
-  logic                                block_hdr_err;
-  logic                                hdr_err;
-  logic                                lom;
-  logic                                rx_mode_change;
-  mode_t                               rx_mode;
-  logic                                rx_mode_valid;
-  logic                                rx_word_out;
-  logic                                rx_block_out;
-  logic                                rx_block_uncorrectable;
-  logic    [              3:0]          bip_err_add;
+  logic         [   HD_LINE_W-1:0]                align_data;
+  logic                                           align_valid;
+  logic                                           align_frame_start;
+  logic         [  LINE_POS_W-1:0]                align_frame_pos;
+  logic                                           align_sync;
+  m_sel_e                                         align_m_sel;
+  align_state_e                                   align_state;
+  logic         [             1:0]                align_rotation;
+  logic                                           align_loss;
+  logic                                           align_sync_gained;
+  logic                                           len_update;
+  m_sel_e                                         len_m_sel;
+  logic                                           block_valid;
+  logic         [      BEAT_W-1:0]                block_data;
+  rx_beat_t                                       block_beat;
+  logic                                           block_hdr_err;
+  logic                                           hdr_err;
+  logic                                           lom;
+  logic                                           rx_mode_change;
+  mode_t                                          rx_mode;
+  logic                                           rx_mode_valid;
+  logic                                           rx_word_out;
+  logic                                           rx_block_out;
+  logic                                           rx_block_uncorrectable;
+  logic         [             3:0]                bip_err_add;
   // Payload words feed the PRBS31 checker, which is not built yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic    [ CLIENT_W-1:0]              payload_word;
-  logic                                payload_valid;
-  logic    [              8:0]          egress_level;
+  logic         [    CLIENT_W-1:0]                payload_word;
+  logic                                           payload_valid;
+  logic         [             8:0]                egress_level;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    [             31:0]          rx_oh_user;
-  logic    [             15:0]          rx_oh_status;
+  logic         [            31:0]                rx_oh_user;
+  logic         [            15:0]                rx_oh_status;
 
   // REGISTERS AND COUNTERS
   msn_regs #(

@@ -94,12 +94,12 @@ package msn_pkg;
 
   // HEADER FIELDS (bit 0 is header bit 64)
   typedef struct packed {
-    logic [19:0]       reserved;
-    mode_t             next_mode;
+    logic [19:0]        reserved;
+    mode_t              next_mode;
     logic [DRAIN_W-1:0] drain;
-    logic              chain_start;
-    mode_t             mode;
-    logic [MFI_W-1:0]  mfi;
+    logic               chain_start;
+    mode_t              mode;
+    logic [MFI_W-1:0]   mfi;
   } hdr_fields_t;
 
   // OVERHEAD (bit 0 is information bit 0)
@@ -118,11 +118,11 @@ package msn_pkg;
 
   // TX BEAT SIDEBAND
   typedef struct packed {
-    logic            header;       // beat holds the 128 header bits
-    logic            last;         // last beat of the block
-    logic            chain_start;  // block follows an all-zero predecessor
-    mode_t           mode;
-    logic [ROW_W-1:0] row;         // first row of the beat
+    logic             header;       // beat holds the 128 header bits
+    logic             last;         // last beat of the block
+    logic             chain_start;  // block follows an all-zero predecessor
+    mode_t            mode;
+    logic [ROW_W-1:0] row;          // first row of the beat
   } tx_beat_t;
 
   // RX BLOCK SIDEBAND
@@ -150,7 +150,7 @@ package msn_pkg;
   } tx_cfg_t;
 
   typedef struct packed {
-    logic [NUM_M-1:0][PASSES_W-1:0] passes;  // index is m_sel
+    logic [NUM_M-1:0][PASSES_W-1:0] passes;         // index is m_sel
     logic [TOL_W-1:0]               tol;
     logic                           prbs_check_en;
     logic [WINDOW_W-1:0]            window;
@@ -238,22 +238,24 @@ package msn_pkg;
 
   function automatic int unsigned mode_slots(mode_t mode);
     if (mode.code == CODE_SD) return SD_SLOTS;
-    case ({mode.m_sel, mode.t_sel})
-      {M_256, T_2}: return 58;
-      {M_256, T_3}: return 56;
-      {M_256, T_4}: return 53;
-      {M_320, T_2}: return 93;
-      {M_320, T_3}: return 90;
-      {M_320, T_4}: return 86;
-      {M_384, T_2}: return 135;
-      {M_384, T_3}: return 132;
-      {M_384, T_4}: return 128;
-      {M_448, T_2}: return 186;
-      {M_448, T_3}: return 182;
-      {M_448, T_4}: return 177;
-      {M_512, T_2}: return 245;
-      {M_512, T_3}: return 240;
-      default:      return 235;
+    case ({
+      mode.m_sel, mode.t_sel
+    })
+      {M_256, T_2} : return 58;
+      {M_256, T_3} : return 56;
+      {M_256, T_4} : return 53;
+      {M_320, T_2} : return 93;
+      {M_320, T_3} : return 90;
+      {M_320, T_4} : return 86;
+      {M_384, T_2} : return 135;
+      {M_384, T_3} : return 132;
+      {M_384, T_4} : return 128;
+      {M_448, T_2} : return 186;
+      {M_448, T_3} : return 182;
+      {M_448, T_4} : return 177;
+      {M_512, T_2} : return 245;
+      {M_512, T_3} : return 240;
+      default:       return 235;
     endcase
   endfunction
 
