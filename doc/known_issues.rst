@@ -1,0 +1,73 @@
+Known issues
+============
+
+Each line is a feature not built yet, a missed target, a test that fails, or
+a weakness found by a review, a probe or by reasoning. Tests listed here run
+in ``make test`` and are named in ``dv/tests/known_failures.txt``, so their
+failure does not fail the run.
+
+Features not built yet
+----------------------
+
+* The HD decoder is not in the receive path. The engine, the window store
+  and the syndrome store exist with unit testbenches, but the scheduler, the
+  engine array, the conflict arbitration and the commit path are not built.
+  Blocks reach the egress as received, so errors on the line reach the client
+  and ``o_rx_tuser`` is never set.
+* The SD build (``msn_fec_sd``), its encoder and its decoder are not built.
+* The PRBS31 checker is not built. ``CNT_PRBS_ERR`` reads 0.
+* The ``LATENCY`` register reads 0, and ``CNT_CORR_ONES``, ``CNT_CORR_ZEROS``,
+  ``CNT_UNCORR``, ``CNT_LOF_FRAMES``, ``CNT_DECODE_DROP`` and
+  ``CNT_SD_OVERRUN`` are not driven.
+* ``STATUS.RX_CFG_WAIT`` is tied low and the receive set applies at the next
+  receive frame start, because the W-change wait belongs to the scheduler.
+* ``make coverage`` and ``make formal`` do not exist yet. They join once every
+  unit runs at the top level.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Reason
+   * - ``rx_latency``
+     - Fixed latency is a property of the HD decoder output timing, which is
+       not built. Without it the latency varies by a cycle with the slot
+       positions, and ``LATENCY`` reads 0.
+   * - ``rx_loopback_ber``
+     - Line errors are not corrected and not marked without the decoder.
+   * - ``rx_loopback_slip``
+     - The blocks damaged by the slip are not marked without the decoder.
+
+Weaknesses
+----------
+
+* The syndrome store keeps one pair entry per block slot. The oldest
+  complete block's own pair is cleared when the next block starts to arrive,
+  before that block's output starts, so the uncorrectable check as specified
+  needs one more pair entry (W + 2) or an earlier sample point. This must be
+  settled when the scheduler is built.
+* The syndrome store's procedural loops need a raised ``--unroll-limit`` in
+  Yosys ``read_slang`` before it joins ``make elab``.
+* If fewer than two drain headers decode and the new mode keeps the same m,
+  the receiver keeps the old mode and reports a header error on every frame
+  until sync is lost. A rule that accepts a new mode from consecutive decoded
+  chain-start headers is needed in the specification.
+* The window store's output at m = 320, W = 5, 4 passes takes 77 of the 80
+  cycles of a period with a fixed start offset. There is no analytic bound,
+  and a start jitter of 5 cycles overran the period in its unit test.
+* The window store has no read-modify-write forwarding. It relies on the
+  scheduler never touching one flip word twice within two cycles.
+* The deframer's header decision has no spare cycle before the block starts
+  (guarded by an assertion), and a loss that arrives after that decision
+  still lets the block through.
+* Nothing has been synthesized with the OpenROAD flow. Timing at 450 MHz is
+  estimated per unit from Yosys logic depth or small ABC runs only. The
+  encoder's stall fans out to about 59,000 flop enables, and its 40 row
+  constants each drive 512 gates.
+* The ASAP7 ``fakeregfile_128x64`` Verilog model in the platform is the
+  single-port one, and the polarity of its enables is assumed active high.
+* The frame builder passed its unit test on only about six SD frames.

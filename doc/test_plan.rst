@@ -1,0 +1,147 @@
+Test plan
+=========
+
+We verify the block at two levels. Unit testbenches check the hardest units
+on their own with behavioural references written in the testbench. Top-level
+tests drive ``msn_fec_hd`` through a client model, a DSP line model and an APB
+master, and a Python model written from the specification checks what comes
+out. Expected values come from that model or from the galois package, never
+from the design.
+
+All tests are self-checking, use fixed seeds, run with assertions on and start
+from a random initial state (``+verilator+rand+reset+2``). Every testbench has
+a cycle watchdog that fails the test. ``make test`` runs the model self-tests,
+the unit tests and the top-level tests. Top-level tests build with
+``ENGINES=16``.
+
+Reference model
+---------------
+
+``dv/model/msn_model.py`` is the transaction-level model: header code, mode
+table, scrambler, sigma-delta slot map, overhead, BIP-8, PRBS31, staircase and
+product-code encoders, line packing, the channel (rotation, binary-symmetric
+errors, bit slip, offset) and the receive alignment and extraction.
+``dv/model/test_model.py`` checks it, and the BCH encoders against galois for
+every m and t.
+
+* ``check_tx.py`` rebuilds every transmitted frame from its header fields,
+  its payload count and the client words the testbench sent, and compares
+  every bit. It checks the multiframe sequence, chain starts, drains, the
+  payload count limits, that no client word is lost or duplicated, and the
+  syndrome of every component with galois.
+* ``gen_cases.py`` writes receive stimulus and the expected client output
+  into ``dv/tests/cases/`` (small cases, committed) and into the build folder
+  (large cases, made at test time).
+
+Unit testbenches
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Testbench
+     - What it checks
+   * - ``tb_msn_regs``
+     - reset values of every register in the HD and SD builds, access types,
+       strobes, ``o_pslverr``, shadow, commit and apply, every row of the
+       software-meets-hardware table, an access in the first cycle after reset
+   * - ``tb_msn_perf_mon``
+     - random increments against a 64-bit reference, carries across the
+       32-bit halves, snapshot in the cycle of an increment
+   * - ``tb_msn_tx_ingress``
+     - order, no loss or duplication with random pops of 0 to 2 words, the
+       ``o_tx_tready`` threshold, soft reset in mid-traffic and a beat in the
+       first cycle after it
+   * - ``tb_msn_frame_builder``
+     - header codewords, descrambled overhead fields, sigma-delta slots,
+       PRBS31, drains and a commit held by a drain, resets in mid-traffic
+   * - ``tb_msn_hd_encoder``
+     - zero syndrome of every component in all 15 modes over chains of blocks,
+       under random stalls and a soft reset
+   * - ``tb_msn_tx_gearbox``
+     - line bits equal the beat bits, underrun pulses, soft reset, at 1,280
+       and 640 bits
+   * - ``tb_msn_rx_aligner``
+     - lock from every rotation and word-boundary offset, lock time, the
+       straddling word at 270 degrees, loss on the fifth bad word and not the
+       fourth, tolerance, slip, gaps, soft reset, length update
+   * - ``tb_msn_rx_deframer``
+     - frame positions for every m, header errors with three and four bit
+       errors, prediction, LOM, drain and mode switch, loss
+   * - ``tb_msn_rx_egress``
+     - extraction for every mode with random counts, BIP-8 errors,
+       ``o_rx_tuser``, soft reset in mid-traffic
+   * - ``tb_msn_hd_engine``
+     - exact correction of 0 to t errors for every m and t, t+1 and t+2
+       errors against a behavioural Berlekamp-Massey reference, the parity
+       bit, edge positions, the zero column, one issue per cycle
+
+Top-level tests
+---------------
+
+The list is ``dv/tests/tests.txt``. Transmit tests are checked after the run
+by ``check_tx.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it checks
+   * - ``regs_reset``
+     - register reset values through the top, ``o_pslverr``, an APB access in
+       the first cycle after ``i_rst_n``
+   * - ``tx_modes``
+     - frames in all 15 HD modes, bit for bit against the model
+   * - ``tx_rate_<m>_<t>``
+     - 400 Gb/s client rate over 20 back-to-back frames in each mode, with no
+       ingress overflow and no line underrun
+   * - ``tx_stall``
+     - 500-cycle DSP ready stall at m = 512; every payload count stays within
+       C_max (DR-9)
+   * - ``tx_srst``
+     - transmit soft reset in mid-traffic, an APB access and a client beat in
+       the first cycle after it, restart with a chain-start frame
+   * - ``tx_backpressure``
+     - random client gaps, a mode change with a drain, a commit during the
+       drain (R2-5)
+   * - ``tx_prbs``
+     - PRBS31 payload with C = C_max
+   * - ``rx_loopback*``
+     - transmit looped through the DSP model into the receiver: client words
+       in order with none lost or duplicated, with rotation and offset, with
+       line errors, with a bit slip
+   * - ``rx_lock_*``
+     - lock from each rotation and a spread of offsets, lock time within three
+       frames
+   * - ``rx_case_*``
+     - model-generated line streams played into the receiver: clean frames,
+       the alignment word straddling two words under 270 degrees, start
+       offsets at the word boundaries, loss after five bad words and not four,
+       header errors, bit slip
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds the planted faults, drawn once with
+``shuf`` by ``draw_mutants.py`` over the units and their lines, half in
+control logic. Each row gives the old text, the new text and the test that
+must catch it. ``make mutants`` applies each to a copy of the RTL and runs
+that test. A survivor fails the target unless it is waived with a reason in
+the table (at most two).
+
+Cover points
+------------
+
+The coverage target joins CI once every unit runs at the top level. Until
+then the tests above print the events they reach (modes, drains, commits held
+by a drain, rotations, offsets, lock times), and the cover points are:
+
+* every HD mode transmitted and received;
+* a drain in each direction of m change and a commit during a drain;
+* each of the four rotations, and offsets 0, 1, 63, 64, 1215, 1216 and 1279;
+* a loss after five bad words and a kept sync after four;
+* a header corrected with three errors and a header error with four;
+* a transmit and a receive soft reset in mid-traffic;
+* an ingress FIFO that reaches the ``o_tx_tready`` threshold.

@@ -1,0 +1,96 @@
+# Messina-FEC
+
+Messina-FEC is a line-side forward error correction and framing block for a
+400 Gb/s coherent DSP, written in SystemVerilog for one clock near 450 MHz on
+ASAP7. The HD build (`msn_fec_hd`) carries a hard-decision staircase code
+with overhead from 4.3% to 19.1% on a 1,280-bit line. The SD build
+(`msn_fec_sd`, a product code with Chase-Pyndiah decoding at 200 Gb/s) shares
+the framer and client side and is not built yet.
+
+```
+                 +-------------------------- msn_fec_hd ---------------------------+
+ client TX  ---> | tx_ingress -> frame_builder -> hd_encoder -> tx_gearbox         | ---> line TX
+ AXI4-Stream     |  (FIFO)      (header, OH,     (staircase    (any bit offset)    |      1280 b
+ 1024 b          |               slots, scrambler) parity)                         |
+                 |                                                                 |
+ client RX  <--- | rx_egress  <-- [HD decoder] <-- rx_deframer <-- rx_aligner      | <--- line RX
+ (no ready)      |  (descramble,   not yet in      (header code,  (hunt, presync,  |      1280 b
+                 |   slots, FIFO)  the path        chain, drain)   sync, rotation) |
+                 |                                                                 |
+ APB, irq   <--> | regs (shadow/commit, status, irq)   perf_mon (64-bit counters) |
+                 +-----------------------------------------------------------------+
+```
+
+The interface, line format and register map are specified in
+`doc/interface.rst`. The review of the plan and the tests that cover each
+finding are in `doc/design_review.rst`, the tests in `doc/test_plan.rst` and
+the open points in `doc/known_issues.rst`.
+
+## Features
+
+Working in the HD build:
+
+- Client AXI4-Stream ingress with a 512-word elastic FIFO and per-frame payload
+  counts `C = min(level, S, C_max)` spread over the slots by sigma-delta.
+- Frame builder: 128-bit header with the alignment word and a 3-error
+  correcting field code, 256-bit overhead (payload count, alarms, BIP-8,
+  configuration echo, user field), frame-synchronous x^23 + x^18 + 1
+  scrambler, PRBS31 payload, hitless mode change with eight drain frames.
+- Staircase encoder for every m in 256..512 (step 64) and t in 2..4, one beat
+  of up to 2,048 bits per cycle.
+- Transmit gearbox packing frames back to back into 1,280-bit words at any
+  bit offset, with underrun detection.
+- Receive aligner over all 1,280 bit offsets and four carrier rotations with
+  hunt, presync over the five frame lengths, sync, flywheel and loss.
+- Receive deframer (header decode and prediction, chain and drain tracking)
+  and egress (descrambler, overhead, payload extraction, elastic FIFO).
+- APB register block with shadowed configuration committed at frame
+  boundaries, soft resets per direction, interrupts, and 64-bit counters read
+  through a snapshot.
+- HD decoder units with their own testbenches, not yet connected: the
+  closed-form component decoder engine (t up to 4, 10 cycles), the window
+  store with banked flip planes and the output band (`doc/hd_window.rst`),
+  and the syndrome store with its crossing updates.
+
+Not built yet: the HD scheduler, engine array and commit path (the receive
+path passes blocks undecoded), the SD build, the PRBS31 checker and latency
+measurement. `doc/known_issues.rst` lists these and the open weaknesses.
+
+## Running
+
+The test command is `make lint test elab`, followed by `make mutants`
+(`.ci/run` runs both and installs the Python packages it needs). Tools:
+Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with NumPy,
+galois and pytest.
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the HD build |
+| `make test` | model self-tests (pytest), unit testbenches, top-level tests with the Python checkers |
+| `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
+| `make mutants` | the planted-fault table `dv/mutants/mutants.tsv` against its tests |
+| `make synth`, `make pnr` | ASAP7 synthesis and layout in the OpenROAD flow (outside CI) |
+
+Top-level tests build with `ENGINES=16`.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Transmit client rate, every HD mode, 20 back-to-back frames | 400 Gb/s, no FIFO overflow, no line underrun | 400 Gb/s in all 15 modes, `o_tx_tready` never low, 0 underruns; peak ingress level 62 words (m = 256) to 195 words (m = 512) of 512 | `make test` (`tx_rate_*`) |
+| Payload count after a 500-cycle line stall | C <= C_max | every frame within C_max, 0 underruns after the stall | `make test` (`tx_stall`) |
+| Lock time from any offset and rotation | 3 frames | 1.03 frames (m = 512), 1.15 frames (m = 256, t = 4), worst over 4 rotations and 12 offsets | `make test` (`rx_lock_*`) |
+| Loss of frame | after 5 bad alignment words | on the fifth, not the fourth | `make test` (`rx_case_loss5`) |
+| HD engine latency | L_D <= 16 cycles issue to commit | engine 10 cycles | `make test` (`tb_msn_hd_engine`) |
+| Receive latency, fixed per mode | <= (W+1) T + 256 cycles | not met: decoder not in the path (`rx_latency` is a known issue) | `make test` (`rx_latency`) |
+| HD decoded output against the model, 100 frames at three error rates | bit for bit | not measured: decoder not built | |
+| SD throughput | 200 Gb/s | not measured: SD build not built | |
+| Clock | 450 MHz on ASAP7 | not measured: `make synth` and `make pnr` were not run | `make synth`, `make pnr` |
+
+## Notes
+
+- The HD top instantiates no decoder yet, so `ENGINES` only sets the receive
+  configuration check in the register block.
+- `make pnr` lays out the blocks listed in `syn/Makefile` one at a time from
+  one config and SDC, because the full HD build is several million cells.
+  Neither it nor `make synth` has been run on this design yet.
