@@ -183,7 +183,10 @@ Besides it there are two soft resets in ``CTRL``:
        once. Registers, counters and the transmit path keep running.
 
 A soft reset takes effect in the cycle after the write and lasts while the bit
-is 1. After ``i_rst_n`` or ``CTRL.TX_SRST`` is released, the transmitter
+is 1. ``o_tx_tready`` is low from the cycle after the write, and
+``o_tx_line_valid`` from the second cycle after it, so one more line word can
+move in the cycle after the write. Underrun counting starts again with the
+first word after the release. After ``i_rst_n`` or ``CTRL.TX_SRST`` is released, the transmitter
 starts a new chain: the first frame has multiframe index 0 and the chain-start
 flag. ``o_tx_tready`` can be high in the first cycle after the release, and
 the word taken then is carried like any other. After ``CTRL.RX_SRST`` is
@@ -453,8 +456,8 @@ copies. A count above C_max of the block's mode is taken as 0. Bit i of
 scrambling) of the previous frame whose index inside the slot area is i modulo
 8. It is 0 in the first frame after a reset. The receiver compares it with its
 own BIP-8 of the previous frame and counts the differing bits in
-``CNT_BIP_ERR``; the comparison is skipped after a header error, a loss or a
-drain.
+``CNT_BIP_ERR``. The comparison is skipped when this frame or the previous
+one had a header error, after a loss and across a drain.
 
 Scrambler
 ~~~~~~~~~
@@ -511,8 +514,10 @@ The receiver takes the new mode when two drain headers it decoded agree on
 distance in frames). It switches at the frame after the one with drain 1,
 discards the drain blocks still in its window and starts the new chain in an
 empty window. A decoded header whose ``mode`` differs from the receiver's mode
-outside such a switch is a header error, and the frame is handled as one whose
-header did not decode.
+outside such a switch, is invalid, is an SD mode in the HD build, or has an m
+that differs from the frame length in use, is a header error, and the frame
+is handled as one whose header did not decode. After a loss the receive mode
+is unknown until a header decodes.
 
 Receive alignment
 -----------------
@@ -575,7 +580,13 @@ drain). A chain is broken only by a decoded header that contradicts the
 prediction and is confirmed by the next decoded header. Each header error is
 counted in ``CNT_HDR_ERR`` and sets ``IRQ_STATUS.HDR_ERROR``. A decoded header
 whose index is not the predicted one counts in ``CNT_LOM`` and sets
-``IRQ_STATUS.LOM``.
+``IRQ_STATUS.LOM``. The contradicting header keeps the predicted index. The
+next decoded header confirms the jump when its index follows the
+contradicting one. It differs from the prediction too, so a confirmed jump
+counts twice, and its block starts a new pairing.
+
+A header is decoded and counted once its 128 bits have been received, whether
+or not the rest of its frame follows.
 
 HD decoder
 ----------
@@ -700,7 +711,8 @@ and write-only registers. Reserved bits read 0.
      - 1:0 ``RX_STATE`` (0 hunt, 1 presync, 2 sync), 3:2 ``RX_ROTATION``
        (0, 90, 180, 270 degrees), 4 ``TX_COMMIT_PENDING``, 5
        ``RX_COMMIT_PENDING``, 6 ``TX_DRAIN``, 7 ``RX_CFG_WAIT``, 13:8
-       ``RX_MODE``, 14 ``RX_MODE_VALID``, 21:16 ``TX_MODE``
+       ``RX_MODE``, 14 ``RX_MODE_VALID``, 21:16 ``TX_MODE`` (mode of the frame
+       being sent, updated at each frame start)
    * - 0x00C
      - ``IRQ_STATUS``
      - W1C
@@ -835,7 +847,8 @@ and write-only registers. Reserved bits read 0.
      - SD frames that arrived too early
    * - 11
      - ``TX_FRAMES``
-     - frames started by the transmitter
+     - frames started by the frame builder, including frames cut short by a
+       transmit soft reset
    * - 12
      - ``RX_FRAMES``
      - blocks output by the receiver
