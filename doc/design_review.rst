@@ -43,23 +43,27 @@ names the unit that will carry the test.
      - serious
      - Banks by index mod 128, valid bits in flops instead of SRAM clears,
        a port table per bank.
-     - Not built yet (window store): bank-port assertion at m = 256, W = 7,
-       2 passes and m = 320, W = 5, 4 passes.
+     - ``tb_msn_hd_window`` carries the bank-port assertion. It was run at
+       E = 64 with the commit patterns of m = 256, W = 7, 2 passes and
+       m = 320, W = 5, 4 passes (``+line_rate=1``) outside CI; CI runs it at
+       E = 16 with random patterns. The top-level run waits for the
+       scheduler.
    * - DR-4
      - Column flips stored as whole columns cannot leave in row order without
        an m x m buffer.
      - serious
      - 64 x 64 column-flip tiles and a double-buffered 64-row band.
-     - Not built yet (window store): unit test with flips in every tile and
-       band position.
+     - ``tb_msn_hd_window``: flips in every tile of both planes and every
+       band position, output checked against a behavioural window.
    * - DR-5
      - Output at the period boundary cannot wait for late commits, and a late
        commit lands in the arriving block as a phantom flip.
      - serious
      - W + 1 block slots, output at a fixed offset after ceil(W x T) from the
        block's own frame start, flips addressed by physical slot.
-     - Not built yet (HD decoder): stored-syndrome invariant at m = 320,
-       W = 5, 4 passes with errors placed in the last pass.
+     - ``tb_msn_hd_syndrome_store`` checks the stored-syndrome invariant
+       every cycle under random ingest and commits. The scenario at m = 320,
+       W = 5, 4 passes waits for the scheduler.
    * - DR-6
      - SD with two buffers must run six dependent half-iterations in one
        period.
@@ -74,15 +78,19 @@ names the unit that will carry the test.
      - Eight drain frames with a countdown, the receiver switches on two
        agreeing countdown headers, tready holds the client.
      - ``tx_backpressure`` checks the drain on the transmit line with
-       ``check_tx.py``. The receive side is not built yet (deframer).
+       ``check_tx.py``. ``tb_msn_rx_deframer`` checks the receive switch on
+       agreeing countdown headers. A looped mode change at the top level is
+       not built yet.
    * - DR-8
      - A mode taken from one CRC-protected header fails lock at high error
        rates and causes spurious mode changes.
      - serious
      - Presync checks all five frame lengths, header fields carry a 3-error
        correcting code, mode changes only by countdown.
-     - Header code: ``test_model.py`` and ``check_tx.py``. Lock test: not
-       built yet (aligner, ``rx_lock``).
+     - Header code: ``test_model.py``, ``check_tx.py`` and
+       ``tb_msn_rx_deframer``. Lock time: ``rx_lock_*`` (at most 1.15 frames)
+       and ``tb_msn_rx_aligner``. Header errors: ``rx_case_hdr_err``. The
+       lock test at the highest test error rate waits for the decoder tests.
    * - DR-9
      - C = min(level, S) exceeds what the egress drains after a line stall.
      - serious
@@ -128,8 +136,9 @@ names the unit that will carry the test.
      - While alignment holds, an undecodable header's index, mode and chain
        are predicted and its pairs are kept. A chain breaks only on a decoded
        contradiction that the next header confirms.
-     - Rule in the specification. Not built yet (deframer): header error
-       injection with four errors in a chain of decoded blocks.
+     - Rule in the specification. The deframer predicts the fields
+       (``tb_msn_rx_deframer``, ``rx_case_hdr_err``). Keeping the pairs is
+       not built yet (scheduler).
    * - R2-2
      - W = 7, 2 passes changed to W = 5, 3 passes: passes apply at once but W
        waits for an empty window, so three passes run over six pairs and
@@ -145,9 +154,9 @@ names the unit that will carry the test.
      - serious
      - A chain-start block forms a pair with a virtual all-zero predecessor;
        a position found in the zero half fails the decode.
-     - Rule in the specification; the engine input ``i_zero_column`` carries
-       it. Not built yet (scheduler): three errors in one column of a
-       chain-start block corrected.
+     - Rule in the specification. The engine input ``i_zero_column`` carries
+       it (``tb_msn_hd_engine``). Not built yet (scheduler): three errors in
+       one column of a chain-start block corrected.
    * - R2-4
      - After a loss at m = 512, a relock at m = 256 lets new blocks overwrite
        old blocks that have not left the window.
