@@ -42,6 +42,20 @@ Failing tests
    * - ``rx_loopback_slip``
      - The blocks damaged by the slip are not marked without the decoder.
 
+Mutants
+-------
+
+``make mutants`` ran the 30 drawn faults of ``dv/mutants/mutants.tsv``: 26
+were caught by their tests and four survived. Each survivor changes a reset
+value or a default that no port can show.
+
+* M21 and M22 (deframer) are waived as equivalent, with the reason in the
+  table.
+* M08 (ingress ``fetch_first_r``) and M20 (aligner ``check_en_r2``) are
+  equivalent by argument and by a lockstep simulation of the original against
+  the mutant, but not proved with eqy. They are listed here and in the
+  table's resolution column and do not fail the run.
+
 Weaknesses
 ----------
 

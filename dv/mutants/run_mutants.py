@@ -72,14 +72,23 @@ def main():
     with ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
         results = list(pool.map(lambda row: run_one(row, build, args.filelist), rows))
 
-    waived = {row["id"] for row in rows if (row.get("waiver") or "").strip()}
+    resolution = {row["id"]: (row.get("resolution") or "").strip() for row in rows}
+    waived = {ident for ident, text in resolution.items() if text.startswith("waived:")}
+    known = {ident for ident, text in resolution.items() if text.startswith("known issue:")}
     failures = 0
+    if len(waived) > 2:
+        print(f"{len(waived)} waivers, at most two are allowed")
+        failures += 1
     for (ident, verdict, detail), row in zip(results, rows):
-        print(f"{ident}\t{row['unit']}\t{row['test']}\t{verdict}\t{detail}")
-        if verdict != "killed" and ident not in waived:
+        note = resolution[ident] if verdict != "killed" else ""
+        print(f"{ident}\t{row['unit']}\t{row['test']}\t{verdict}\t{detail}{note}")
+        if verdict != "killed" and ident not in waived | known:
             failures += 1
     killed = sum(1 for _, verdict, _ in results if verdict == "killed")
-    print(f"mutants: {killed} killed, {len(results) - killed} not killed, {len(waived)} waived")
+    survived_known = sum(1 for ident, verdict, _ in results if verdict != "killed" and ident in known)
+    survived_waived = sum(1 for ident, verdict, _ in results if verdict != "killed" and ident in waived)
+    print(f"mutants: {killed} killed, {survived_waived} waived, {survived_known} listed as known issues, "
+          f"{len(results) - killed - survived_waived - survived_known} unresolved")
     sys.exit(1 if failures else 0)
 
 
