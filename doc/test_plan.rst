@@ -121,6 +121,49 @@ by ``check_tx.py``.
        offsets at the word boundaries, loss after five bad words and not four,
        header errors, bit slip
 
+Planned tests
+-------------
+
+These tests wait for the HD scheduler, engine array and commit path. Each
+rule is already in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Case
+   * - ``rx_hdr_predict``
+     - m = 256, t = 4: a header with four errors inside a decoded chain. The
+       block keeps both pairs and is output corrected (R2-1).
+   * - ``rx_cfg_w_change``
+     - W = 7 with two passes changed to W = 5 with three passes: passes wait
+       with W for an empty window, ``STATUS.RX_CFG_WAIT`` is set meanwhile,
+       and no period overruns (R2-2).
+   * - ``rx_chain_start_rows``
+     - t = 2, three errors in column 5 of a chain-start block at rows 10, 20
+       and 30 are corrected by its row components (R2-3).
+   * - ``rx_relock_shorter``
+     - m = 512, W = 7, far-end restart at m = 256 without a drain: no old
+       block is overwritten, skipped frames count in ``CNT_LOF_FRAMES``
+       (R2-4).
+   * - ``rx_dr1_passes``
+     - m = 256, W = 5, 3 passes at E = 64, components with t errors, output
+       and counters equal to the model (DR-1).
+   * - ``rx_same_bit``
+     - a row and a column decoder claim the same bit in neighbouring slots
+       and in the same-cycle read case; the bit flips once (DR-2).
+   * - ``rx_invariant_320``
+     - m = 320, W = 5, 4 passes at E = 64 with the stored-syndrome invariant
+       checked against the window data (DR-5).
+   * - ``rx_slip_window``
+     - bit slip with blocks in the window, blocks before the slip output at
+       normal latency and no pair across the gap (DR-10).
+   * - ``rx_decode_<mode>_<rate>``
+     - 100 frames at each of three error rates for m = 256/t = 4,
+       m = 384/t = 3 and m = 512/t = 2, output and counters bit for bit
+       against the model.
+
 Mutants
 -------
 
