@@ -651,29 +651,79 @@ W, W and all five passes values are held and applied together once the window
 is empty, after a drain, a loss or a reset, and the old pair of settings stays
 active until then. ``STATUS.RX_CFG_WAIT`` shows the wait.
 
+Schedule
+~~~~~~~~
+
+The decoder keeps time in periods. Let c(n) be the cycle in which the line word
+holding the first header bit of frame n is accepted at ``i_rx_line_data``.
+Period n is the period in which block n is the newest complete block, and it
+starts in cycle P(n) = c(n+1) + D_P with D_P = 20. Block n is fully received
+when the word holding the first header bit of frame n+1 arrives, so D_P covers
+the aligner, the deframer and the syndrome ingest.
+
+A period issues N = passes * (W - 1) * m / E slots, one per cycle, in cycles
+P(n) to P(n) + N - 1. The configuration limit keeps N below the frame period
+of a continuous line. A slot that would issue in or after cycle P(n+1) is not
+issued, which happens only when the line delivers frames faster than the
+configuration allows (for example at a reduced E). Slots are ordered pass by
+pass. A pass takes the pairs in the order odd k ascending, then even k
+ascending (1, 3, 2, 4 for W = 5 and 1, 3, 5, 2, 4, 6 for W = 7). A sweep
+takes components 0 to E-1 in its first slot, E to 2E-1 in the next, and so on
+to m-1. Block 0 of period n is block n-W+1. A slot whose pair does not exist,
+or whose blocks have not been received, is idle and keeps its cycle, so the
+cycle of every slot depends only on the configuration and P(n).
+
+A decode issued in cycle i reads the syndromes as they stand after every
+commit of cycles before i, and commits in cycle i + L_D. Decodes keep the
+period they were issued in for every rule below, although a commit of the
+last slots lands in the next period. In particular, the flips that are
+discarded because they fall into block 0 are those in the column half of
+pair 1 of the issuing period.
+
+The first block of a chain (``chain_start``) forms pair (zero, block) with an
+all-zero predecessor. A block whose pair does not exist is not paired with
+its predecessor, and its row components are never issued. A commit updates
+the crossing component also when the crossing pair is the pair still being
+formed with the arriving block. A column-half flip can only come from a pair
+with a real predecessor, so a crossing into a pair that does not exist never
+happens.
+
+After a loss no new block enters the window. P(n+1) - P(n) of the last
+period before the loss is repeated (flywheel), so the blocks in the window are
+decoded and output at their normal times. Once the last block received before
+the loss has left, the window is empty and the period timer stops. It starts
+again with the first block after sync returns, and the skipped frames count in
+``CNT_LOF_FRAMES``.
+
+A mode change starts an empty window. When the first block of the new mode
+arrives, the drain blocks of the old mode that are still in the window are
+discarded without output, and the periods of the new mode start with that
+block. W and the passes values held by ``STATUS.RX_CFG_WAIT`` apply at this
+point, and also when the window is empty after a loss or an RX soft reset.
+
 Output, latency and loss
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-With a continuous line, output of a block starts a fixed number of cycles
-after its own frame start, ``ceil(W * T) + OFFSET``, where OFFSET is a
-constant of the implementation below T and the same for every mode. The
-latency from line input to client output is then fixed per mode and the same
-for every error pattern and every frame. It is at most ``(W + 1) * T + 256``
-cycles.
+Output of block b starts in cycle ``max(c(b) + ceil(W * T), c(b+W)) + OFFSET``
+with OFFSET = 44, where T = (128 + m^2) / 1280 and c(b+W) stands for
+P(b+W-1) - D_P when that period is a flywheel period. Block b was last written
+by the decodes of period b+W-2, whose commits have all landed by then. With a
+continuous line the first term is the larger one, so the latency from line
+input to client output is fixed per mode and the same for every error pattern
+and every frame. It is at most ``(W + 1) * T + 256`` cycles.
 
 The output bit is the received bit XOR every committed flip. A corrected one
 is a received 1 that was flipped, and a corrected zero a received 0 that was
 flipped. Both count over information and parity bits in ``CNT_CORR_ONES`` and
-``CNT_CORR_ZEROS``. A block is uncorrectable when, at the moment its output
-starts, any row component of its own pair or any column component of the next
-pair has a nonzero syndrome. It counts in ``CNT_UNCORR`` and its client words
-carry ``o_rx_tuser``.
+``CNT_CORR_ZEROS``.
 
-When sync is lost, the period timer flywheels at the last frame length and the
-blocks already in the window are decoded and output at their normal time.
-After a loss, no new block enters until the last block received before the
-loss has left. The window and the period timer then restart at the next frame
-start, and frames skipped this way count in ``CNT_LOF_FRAMES``.
+Block b is uncorrectable when, in cycle P(b+W-1) + L_D of the period in
+which it is block 0, any row component of its own pair or any column
+component of the pair it forms with block b+1 has a nonzero syndrome. That is
+the state after every decode of the periods before. A pair that does not exist
+is not checked. An uncorrectable block counts in ``CNT_UNCORR`` and its client
+words carry ``o_rx_tuser``. A block that leaves the window without output
+(after a mode change) is neither counted nor checked.
 
 Registers
 ---------
