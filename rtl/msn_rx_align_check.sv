@@ -24,39 +24,77 @@ module msn_rx_align_check
   localparam int BYTE_COUNT_W = 4;
   localparam int ERROR_W = $clog2(ALIGN_W + 1);
 
-  // STAGE 2: EXTRACT THE CANDIDATE
-  logic [ALIGN_W-1:0] word_p2;
-  logic [ALIGN_W-1:0] word_r2;
-  logic               invert_r2;
+  // SELECT DECODE, ONE CYCLE AHEAD
+  // The position is decoded a cycle before the word arrives into one select line per coarse
+  // step, which keeps the fanout of each line small. This is safe because a check position
+  // is set many words before its word reaches this stage.
+  localparam int FINE_W = $clog2(ALIGN_W);
+  localparam int NUM_COARSE = WORD_BITS / ALIGN_W;
+  localparam int SLICE_W = 2 * ALIGN_W - 1;  // every fine offset of one coarse step
+
+  logic [NUM_COARSE-1:0] coarse_sel_r;
+  logic [    FINE_W-1:0] fine_r;
+  logic                  invert_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int coarse = 0; coarse < NUM_COARSE; coarse++) begin
+      coarse_sel_r[coarse] <= i_pos[LINE_POS_W-1:FINE_W] == (LINE_POS_W - FINE_W)'(coarse);
+    end
+    fine_r   <= i_pos[FINE_W-1:0];
+    invert_r <= i_rot[1];
+  end
+
+  // COARSE SELECT IN STEPS OF 64 BITS (STAGE 2)
+  logic [NUM_STREAMS-1:0][SLICE_W-1:0] stream_slice;
+  logic [    SLICE_W-1:0]              slice_r2;
+  logic [     FINE_W-1:0]              fine_r2;
+  logic                                invert_r2;
+
+  always_comb begin
+    stream_slice = '0;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      for (int coarse = 0; coarse < NUM_COARSE; coarse++) begin
+        if (coarse_sel_r[coarse]) begin
+          stream_slice[stream] |= i_window[stream][ALIGN_W*coarse+:SLICE_W];
+        end
+      end
+    end
+  end
 
   if (BUILD_SD) begin : g_sign
-    localparam int SD_POS_W = $clog2(SEARCH_W);
-
     // verilator lint_off UNUSEDSIGNAL
-    logic [LINE_POS_W-1:0] pos;  // sample positions stay below 640
-    logic [     ROT_W-1:0] rot;  // no quadrature rotation on the sign bits
+    logic quadrature;  // no quadrature rotation on the sign bits
     // verilator lint_on UNUSEDSIGNAL
 
-    assign pos     = i_pos;
-    assign rot     = i_rot;
-    assign word_p2 = i_window[0][pos[SD_POS_W-1:0]+:ALIGN_W];
+    assign quadrature = i_rot[0];
+
+    always_ff @(posedge i_clk) begin
+      slice_r2 <= stream_slice[0];
+    end
   end else begin : g_quadrature
-    assign word_p2 = i_rot[0] ? i_window[1][i_pos+:ALIGN_W] : i_window[0][i_pos+:ALIGN_W];
+    logic quadrature_r;
+
+    always_ff @(posedge i_clk) begin
+      quadrature_r <= i_rot[0];
+      slice_r2     <= quadrature_r ? stream_slice[1] : stream_slice[0];
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    word_r2   <= word_p2;
-    invert_r2 <= i_rot[1];
+    fine_r2   <= fine_r;
+    invert_r2 <= invert_r;
   end
 
-  // STAGE 3: ERRORS PER BYTE
+  // FINE SELECT AND ERRORS PER BYTE (STAGE 3)
+  logic [  ALIGN_W-1:0]                   candidate;
   logic [  ALIGN_W-1:0]                   error_bits;
   logic [ALIGN_W/2-1:0][             1:0] pair_count;
   logic [ALIGN_W/4-1:0][             2:0] quad_count;
   logic [NUM_BYTES-1:0][BYTE_COUNT_W-1:0] byte_count_p3;
   logic [NUM_BYTES-1:0][BYTE_COUNT_W-1:0] byte_count_r3;
 
-  assign error_bits = word_r2 ^ ALIGN_WORD ^ {ALIGN_W{invert_r2}};
+  assign candidate  = slice_r2[{1'b0, fine_r2}+:ALIGN_W];
+  assign error_bits = candidate ^ ALIGN_WORD ^ {ALIGN_W{invert_r2}};
 
   always_comb begin
     for (int idx = 0; idx < ALIGN_W / 2; idx++) begin
@@ -74,7 +112,7 @@ module msn_rx_align_check
     byte_count_r3 <= byte_count_p3;
   end
 
-  // STAGE 4: TOTAL AGAINST THE TOLERANCE
+  // TOTAL AGAINST THE TOLERANCE (STAGE 4)
   logic [NUM_BYTES/2-1:0][4:0] half_word_count;
   logic [NUM_BYTES/4-1:0][5:0] half_count;
   logic [    ERROR_W-1:0]      errors_p4;

@@ -4,7 +4,7 @@ module msn_rx_align_ctrl
 #(
     parameter bit BUILD_SD = 1'b0,
     parameter int WORD_IDX_W = 9,
-    parameter int LOOKAHEAD = 4,  // words between the search stage and this one
+    parameter int LOOKAHEAD = 5,  // words a new check position lies ahead at least
     localparam int WORD_BITS = BUILD_SD ? SD_LINE_SAMPLES : HD_LINE_W,
     localparam int ROT_W = 2
 ) (
@@ -18,6 +18,9 @@ module msn_rx_align_ctrl
     input logic                  i_hunt_hit,
     input logic [LINE_POS_W-1:0] i_hunt_pos,
     input logic [     ROT_W-1:0] i_hunt_rot,
+    input logic                  i_inside_hit,
+    input logic [LINE_POS_W-1:0] i_inside_pos,
+    input logic [     ROT_W-1:0] i_inside_rot,
     input logic                  i_check_en,
     input logic                  i_check_good,
 
@@ -108,6 +111,7 @@ module msn_rx_align_ctrl
   logic [BAD_W-1:0] bad_r, bad_nxt;
   m_sel_e frame_m_r, frame_m_nxt;
   logic len_pending_r, len_pending_nxt;
+  logic resume_r, resume_nxt;  // next hunt takes only candidates that start in the word
   m_sel_e len_m_r, len_m_nxt;
   logic                    frame_start_nxt;
   logic   [LINE_POS_W-1:0] frame_pos_nxt;
@@ -140,6 +144,15 @@ module msn_rx_align_ctrl
     end
   end
 
+  // HUNT RESULT IN USE
+  logic                  found;
+  logic [LINE_POS_W-1:0] found_pos;
+  logic [     ROT_W-1:0] found_rot;
+
+  assign found         = resume_r ? i_inside_hit : i_hunt_hit;
+  assign found_pos     = resume_r ? i_inside_pos : i_hunt_pos;
+  assign found_rot     = resume_r ? i_inside_rot : i_hunt_rot;
+
   // A pulse in this cycle already counts for a frame start decided now.
   assign len_request   = i_len_update | len_pending_r;
   assign len_request_m = i_len_update ? i_len_m_sel : len_m_r;
@@ -159,6 +172,7 @@ module msn_rx_align_ctrl
     frame_m_nxt      = frame_m_r;
     len_pending_nxt  = len_request;
     len_m_nxt        = len_request_m;
+    resume_nxt       = resume_r;
     frame_start_nxt  = 1'b0;
     frame_pos_nxt    = '0;
     loss_nxt         = 1'b0;
@@ -187,7 +201,7 @@ module msn_rx_align_ctrl
             end else if (m_try_r == LAST_M) begin
               state_nxt        = ALIGN_HUNT;
               target_valid_nxt = 1'b0;
-              hunt_now         = 1'b1;
+              resume_nxt       = 1'b1;
             end else begin
               m_try_nxt  = m_sel_e'(m_try_r + 3'd1);
               target_nxt = advance(anchor_r, m_try_nxt);
@@ -205,7 +219,7 @@ module msn_rx_align_ctrl
               target_valid_nxt = 1'b0;
               bad_nxt          = '0;
               loss_nxt         = 1'b1;
-              hunt_now         = 1'b1;
+              resume_nxt       = 1'b1;
             end else begin
               bad_nxt = bad_r + BAD_W'(1);
             end
@@ -217,14 +231,17 @@ module msn_rx_align_ctrl
         end
       endcase
 
-      // The hunt result of a checked word only holds candidates after the check.
-      if (hunt_now && i_hunt_hit) begin
+      if (hunt_now) begin
+        resume_nxt = 1'b0;
+      end
+
+      if (hunt_now && found) begin
         state_nxt        = ALIGN_PRESYNC;
-        rot_nxt          = i_hunt_rot;
+        rot_nxt          = found_rot;
         m_try_nxt        = M_256;
-        anchor_nxt       = '{idx: i_idx, pos: i_hunt_pos};
+        anchor_nxt       = '{idx: i_idx, pos: found_pos};
         target_valid_nxt = 1'b1;
-        target_nxt       = advance('{idx: i_idx, pos: i_hunt_pos}, M_256);
+        target_nxt       = advance('{idx: i_idx, pos: found_pos}, M_256);
       end
 
       if (start_here && state_nxt == ALIGN_SYNC) begin
@@ -255,6 +272,7 @@ module msn_rx_align_ctrl
       frame_m_r      <= RESET_M;
       len_pending_r  <= 1'b0;
       len_m_r        <= RESET_M;
+      resume_r       <= 1'b1;
       o_valid        <= 1'b0;
       o_frame_start  <= 1'b0;
       o_frame_pos    <= '0;
@@ -271,6 +289,7 @@ module msn_rx_align_ctrl
       frame_m_r      <= frame_m_nxt;
       len_pending_r  <= len_pending_nxt;
       len_m_r        <= len_m_nxt;
+      resume_r       <= resume_nxt;
       o_valid        <= i_valid;
       o_frame_start  <= frame_start_nxt;
       o_frame_pos    <= frame_pos_nxt;
@@ -280,8 +299,8 @@ module msn_rx_align_ctrl
   end
 
   // COPY FOR THE SEARCH STAGE
-  // The search stage loads every bit of the target and rotation with a full-word shifter, so it
-  // reads a copy one cycle behind. A new target always lies beyond LOOKAHEAD words.
+  // The search stage fans the target and rotation out over the whole word, so it reads a copy
+  // one cycle behind. A new target always lies more than LOOKAHEAD words ahead.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) begin
       o_target_valid <= 1'b0;

@@ -13,14 +13,16 @@ module msn_rx_align_hunt
 
     // SEARCH STAGE
     input logic [NUM_STREAMS-1:0][SEARCH_W-1:0] i_window,
-    input logic                                 i_tail_valid,  // window holds 63 older bits
-    input logic                                 i_mask_en,
-    input logic [ LINE_POS_W-1:0]               i_mask_pos,    // candidates up to here are skipped
 
-    // RESULT, THREE CYCLES LATER
+    // FIRST CANDIDATE, THREE CYCLES LATER
     output logic                  o_hit,
     output logic [LINE_POS_W-1:0] o_pos,
-    output logic [     ROT_W-1:0] o_rot
+    output logic [     ROT_W-1:0] o_rot,
+
+    // FIRST CANDIDATE THAT STARTS IN THE WORD
+    output logic                  o_inside_hit,
+    output logic [LINE_POS_W-1:0] o_inside_pos,
+    output logic [     ROT_W-1:0] o_inside_rot
 );
 
   localparam int NUM_ROT = 4;
@@ -28,22 +30,18 @@ module msn_rx_align_hunt
   localparam int NUM_PARTS = ALIGN_W / PART_W;
   localparam int SLICE_W = 128;
   localparam int NUM_SLICES = WORD_BITS / SLICE_W;
-  localparam int GROUP_W = 32;
+  localparam int GROUP_W = 64;
   localparam int GROUP_POS_W = $clog2(GROUP_W);
   localparam int NUM_GROUPS = WORD_BITS / GROUP_W;
   localparam int GROUP_IDX_W = LINE_POS_W - GROUP_POS_W;
   localparam int GROUP_DATA_W = GROUP_POS_W + ROT_W;
 
-  // STAGE 2: PART COMPARE AND TWO-OF-FOUR
-  localparam logic [WORD_BITS-1:0] HEAD = WORD_BITS'({(ALIGN_W - 1) {1'b1}});  // uses the tail
-
-  logic [   NUM_ROT-1:0][WORD_BITS-1:0] rot_hit;
-  logic [ WORD_BITS-1:0]                hit_p2;
-  logic [     ROT_W-1:0][WORD_BITS-1:0] hit_rot_p2;
-  logic [ WORD_BITS-1:0]                hit_r2;
-  logic [     ROT_W-1:0][WORD_BITS-1:0] hit_rot_r2;
-  logic                                 mask_en_r2;
-  logic [LINE_POS_W-1:0]                mask_pos_r2;
+  // PART COMPARE AND TWO-OF-FOUR (STAGE 2)
+  logic [  NUM_ROT-1:0][WORD_BITS-1:0] rot_hit;
+  logic [WORD_BITS-1:0]                hit_p2;
+  logic [    ROT_W-1:0][WORD_BITS-1:0] hit_rot_p2;
+  logic [WORD_BITS-1:0]                hit_r2;
+  logic [    ROT_W-1:0][WORD_BITS-1:0] hit_rot_r2;
 
   function automatic logic two_of_four(logic [NUM_PARTS-1:0] equal);
     return (equal[0] & equal[1]) | (equal[0] & equal[2]) | (equal[0] & equal[3])
@@ -79,54 +77,30 @@ module msn_rx_align_hunt
     end
   end
 
-  // Candidates reaching into the previous word need one received before it.
-  assign hit_p2 = (rot_hit[0] | rot_hit[1] | rot_hit[2] | rot_hit[3])
-                & ~(HEAD & {WORD_BITS{~i_tail_valid}});
+  assign hit_p2 = rot_hit[0] | rot_hit[1] | rot_hit[2] | rot_hit[3];
 
-  // lowest rotation first: 0, 90, 180, 270
+  // lowest rotation wins
   assign hit_rot_p2[0] = ~rot_hit[0] & (rot_hit[1] | (~rot_hit[2] & rot_hit[3]));
   assign hit_rot_p2[1] = ~rot_hit[0] & ~rot_hit[1];
 
   always_ff @(posedge i_clk) begin
-    hit_r2      <= hit_p2;
-    hit_rot_r2  <= hit_rot_p2;
-    mask_en_r2  <= i_mask_en;
-    mask_pos_r2 <= i_mask_pos;
+    hit_r2     <= hit_p2;
+    hit_rot_r2 <= hit_rot_p2;
   end
 
-  // STAGE 3: FIRST HIT IN EACH GROUP
-  logic [GROUP_IDX_W-1:0]                   mask_group;
-  logic [GROUP_POS_W-1:0]                   mask_bit;
-  logic [    GROUP_W-1:0]                   mask_bit_low;  // bit at or below the masked one
-  logic [ NUM_GROUPS-1:0]                   group_any_p3;
-  logic [ NUM_GROUPS-1:0][GROUP_DATA_W-1:0] group_data_p3;
-  logic [ NUM_GROUPS-1:0]                   group_any_r3;
-  logic [ NUM_GROUPS-1:0][GROUP_DATA_W-1:0] group_data_r3;
-
-  assign mask_group = mask_pos_r2[LINE_POS_W-1:GROUP_POS_W];
-  assign mask_bit = mask_pos_r2[GROUP_POS_W-1:0];
-
-  assign mask_bit_low = {GROUP_W{1'b1}} >> (GROUP_POS_W'(GROUP_W - 1) - mask_bit);
+  // FIRST HIT IN EACH GROUP (STAGE 3)
+  logic [NUM_GROUPS-1:0]                   group_any_p3;
+  logic [NUM_GROUPS-1:0][GROUP_DATA_W-1:0] group_data_p3;
+  logic [NUM_GROUPS-1:0]                   group_any_r3;
+  logic [NUM_GROUPS-1:0][GROUP_DATA_W-1:0] group_data_r3;
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
-    logic [    GROUP_W-1:0]            skip;
     logic [    GROUP_W-1:0]            request;
     logic [    GROUP_W-1:0][ROT_W-1:0] rot;
     logic [GROUP_POS_W-1:0]            first_pos;
     logic [      ROT_W-1:0]            first_rot;
 
-    always_comb begin
-      skip = '0;
-      if (mask_en_r2) begin
-        if (GROUP_IDX_W'(group) < mask_group) begin
-          skip = '1;
-        end else if (GROUP_IDX_W'(group) == mask_group) begin
-          skip = mask_bit_low;
-        end
-      end
-    end
-
-    assign request = hit_r2[group*GROUP_W+:GROUP_W] & ~skip;
+    assign request = hit_r2[group*GROUP_W+:GROUP_W];
 
     always_comb begin
       for (int bit_idx = 0; bit_idx < GROUP_W; bit_idx++) begin
@@ -148,45 +122,60 @@ module msn_rx_align_hunt
     assign group_data_p3[group] = {first_pos, first_rot};
   end
 
+  // Group 0 ends with the first candidate that starts in the word.
+  logic             inside_first_r3;
+  logic [ROT_W-1:0] inside_first_rot_r3;
+
   always_ff @(posedge i_clk) begin
-    group_any_r3  <= group_any_p3;
-    group_data_r3 <= group_data_p3;
+    group_any_r3        <= group_any_p3;
+    group_data_r3       <= group_data_p3;
+    inside_first_r3     <= hit_r2[ALIGN_W-1];
+    inside_first_rot_r3 <= {hit_rot_r2[1][ALIGN_W-1], hit_rot_r2[0][ALIGN_W-1]};
   end
 
-  // STAGE 4: FIRST GROUP
-  logic                    any_p4;
-  logic [ GROUP_IDX_W-1:0] group_p4;
-  logic [GROUP_DATA_W-1:0] data_p4;
+  // FIRST GROUP (STAGE 4)
   localparam int FIRST_INDEX_W = $clog2(NUM_GROUPS);
-  logic [FIRST_INDEX_W-1:0] first_group;
 
+  logic                     rest_any;
+  logic [FIRST_INDEX_W-1:0] rest_group;
+  logic [ GROUP_DATA_W-1:0] rest_data;
+  logic [   LINE_POS_W-1:0] rest_pos;
+  logic [   LINE_POS_W-1:0] head_pos;
+
+  // groups after group 0, shared by both results
   msn_rx_align_first #(
       .N     (NUM_GROUPS),
       .DATA_W(GROUP_DATA_W)
   ) u_first_group (
-      .i_request(group_any_r3),
+      .i_request({group_any_r3[NUM_GROUPS-1:1], 1'b0}),
       .i_data   (group_data_r3),
-      .o_any    (any_p4),
-      .o_index  (first_group),
-      .o_data   (data_p4)
+      .o_any    (rest_any),
+      .o_index  (rest_group),
+      .o_data   (rest_data)
   );
 
-  assign group_p4 = GROUP_IDX_W'(first_group);
+  assign rest_pos = {GROUP_IDX_W'(rest_group), rest_data[GROUP_DATA_W-1:ROT_W]};
+  assign head_pos = LINE_POS_W'(group_data_r3[0][GROUP_DATA_W-1:ROT_W]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_hit <= 1'b0;
+      o_hit        <= 1'b0;
+      o_inside_hit <= 1'b0;
     end else begin
-      o_hit <= any_p4;
+      o_hit        <= group_any_r3[0] | rest_any;
+      o_inside_hit <= inside_first_r3 | rest_any;
     end
-    o_pos <= {group_p4, data_p4[GROUP_DATA_W-1:ROT_W]};
-    o_rot <= data_p4[ROT_W-1:0];
+    o_pos        <= group_any_r3[0] ? head_pos : rest_pos;
+    o_rot        <= group_any_r3[0] ? group_data_r3[0][ROT_W-1:0] : rest_data[ROT_W-1:0];
+    o_inside_pos <= inside_first_r3 ? LINE_POS_W'(ALIGN_W - 1) : rest_pos;
+    o_inside_rot <= inside_first_r3 ? inside_first_rot_r3 : rest_data[ROT_W-1:0];
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
     assert (NUM_GROUPS * GROUP_W == WORD_BITS);
+    assert (GROUP_W == ALIGN_W);
     assert (NUM_SLICES * SLICE_W == WORD_BITS);
     assert (NUM_PARTS == 4);
   end
@@ -196,6 +185,13 @@ module msn_rx_align_hunt
   endproperty
   a_hit_in_word :
   assert property (p_hit_in_word);
+
+  property p_inside_not_before;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_inside_hit |-> o_hit && o_pos <= o_inside_pos && o_inside_pos >= LINE_POS_W'(ALIGN_W - 1);
+  endproperty
+  a_inside_not_before :
+  assert property (p_inside_not_before);
 
   if (BUILD_SD) begin : g_sd_assert
     property p_sd_no_quadrature;

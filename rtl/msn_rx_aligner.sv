@@ -1,4 +1,4 @@
-// Receive aligner: derotation, alignment word search and frame tracking on the line words.
+// Receive aligner with derotation, alignment word search and frame tracking on the line words.
 module msn_rx_aligner
   import msn_pkg::*;
 #(
@@ -39,6 +39,7 @@ module msn_rx_aligner
   localparam int SEARCH_W = WORD_BITS + TAIL_W;
   localparam int WORD_IDX_W = 9;  // valid words, wraps well past the longest frame
   localparam int SEARCH_STAGES = 3;
+  localparam int TARGET_DELAY = 2;  // cycles the search stage reads the check position late
 
   // DEROTATION
   function automatic logic [HD_LINE_W-1:0] quadrature(logic [HD_LINE_W-1:0] word);
@@ -59,7 +60,7 @@ module msn_rx_aligner
     return mask;
   endfunction
 
-  // STAGE 1: INPUT REGISTER
+  // INPUT REGISTER (STAGE 1)
   logic [    LINE_W-1:0] word_r1;
   logic                  valid_r1;
   logic [WORD_IDX_W-1:0] idx_r1;
@@ -86,7 +87,6 @@ module msn_rx_aligner
   // SEARCH STREAMS
   logic [NUM_STREAMS-1:0][WORD_BITS-1:0] stream;
   logic [NUM_STREAMS-1:0][   TAIL_W-1:0] tail_r;
-  logic                                  tail_valid_r;
   logic [NUM_STREAMS-1:0][ SEARCH_W-1:0] window;
 
   if (BUILD_SD) begin : g_sign
@@ -110,14 +110,6 @@ module msn_rx_aligner
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst) begin
-      tail_valid_r <= 1'b0;
-    end else if (valid_r1) begin
-      tail_valid_r <= 1'b1;
-    end
-  end
-
   // CHECK POSITION OF THIS WORD
   logic                  target_valid;
   logic [WORD_IDX_W-1:0] target_idx;
@@ -128,10 +120,13 @@ module msn_rx_aligner
 
   assign check_en_p2 = valid_r1 && target_valid && idx_r1 == target_idx;
 
-  // STAGES 2 TO 4: HUNT AND CHECK
+  // HUNT AND CHECK (STAGES 2 TO 4)
   logic                  hunt_hit;
   logic [LINE_POS_W-1:0] hunt_pos;
   logic [     ROT_W-1:0] hunt_rot;
+  logic                  inside_hit;
+  logic [LINE_POS_W-1:0] inside_pos;
+  logic [     ROT_W-1:0] inside_rot;
   logic                  check_good;
 
   msn_rx_align_hunt #(
@@ -140,12 +135,12 @@ module msn_rx_aligner
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_window    (window),
-      .i_tail_valid(tail_valid_r),
-      .i_mask_en   (check_en_p2),
-      .i_mask_pos  (target_pos),
       .o_hit       (hunt_hit),
       .o_pos       (hunt_pos),
-      .o_rot       (hunt_rot)
+      .o_rot       (hunt_rot),
+      .o_inside_hit(inside_hit),
+      .o_inside_pos(inside_pos),
+      .o_inside_rot(inside_rot)
   );
 
   msn_rx_align_check #(
@@ -200,13 +195,13 @@ module msn_rx_aligner
     end
   end
 
-  // STAGE 5: DECISION
+  // DECISION (STAGE 5)
   logic derotate;
 
   msn_rx_align_ctrl #(
       .BUILD_SD  (BUILD_SD),
       .WORD_IDX_W(WORD_IDX_W),
-      .LOOKAHEAD (SEARCH_STAGES + 1)
+      .LOOKAHEAD (SEARCH_STAGES + TARGET_DELAY)
   ) u_ctrl (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -216,6 +211,9 @@ module msn_rx_aligner
       .i_hunt_hit    (hunt_hit),
       .i_hunt_pos    (hunt_pos),
       .i_hunt_rot    (hunt_rot),
+      .i_inside_hit  (inside_hit),
+      .i_inside_pos  (inside_pos),
+      .i_inside_rot  (inside_rot),
       .i_check_en    (check_en_r4),
       .i_check_good  (check_good),
       .i_len_update  (i_len_update),

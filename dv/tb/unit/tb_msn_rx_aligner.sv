@@ -112,8 +112,7 @@ module tb_msn_rx_aligner;
   longint gen_line;  // line bit of the next bit produced
   logic [63:0] gen_err[int];  // alignment word errors per frame
   bit gen_random_errors;
-  longint gen_override_at;
-  logic [63:0] gen_override;  // line bits written over the rotated stream
+  logic [63:0] gen_put[longint];  // line bits written over the rotated stream, by first bit
   logic [31:0] gen_random;
   int gen_random_left;
   int gen_err_tol;
@@ -205,11 +204,13 @@ module tb_msn_rx_aligner;
       gen_line++;
     end
     raw = channel_turn(clean, gen_rot);
-    if (gen_override_at + 64 > base && gen_override_at < base + LINE_WORD) begin
-      for (int idx = 0; idx < WORD_BITS; idx++) begin
-        longint offset = base + longint'(idx) - gen_override_at;
-        if (offset >= 0 && offset < 64) begin
-          raw[idx] = gen_override[offset[5:0]];
+    foreach (gen_put[at]) begin
+      if (at + 64 > base && at < base + LINE_WORD) begin
+        for (int idx = 0; idx < WORD_BITS; idx++) begin
+          longint offset = base + longint'(idx) - at;
+          if (offset >= 0 && offset < 64) begin
+            raw[idx] = gen_put[at][offset[5:0]];
+          end
         end
       end
     end
@@ -229,8 +230,8 @@ module tb_msn_rx_aligner;
     gen_line = 0;
     gen_err.delete();
     gen_random_errors = 1'b0;
-    gen_override_at   = -1000;
-    gen_random_left   = 0;
+    gen_put.delete();
+    gen_random_left = 0;
     truth_pos.delete();
     truth_m.delete();
     truth_index.delete();
@@ -242,6 +243,8 @@ module tb_msn_rx_aligner;
 
   // REFERENCE MODEL
   // Written from the alignment rules on line bit positions, independent of the word pipeline.
+  // Hunt takes alignment words that end at or after model_hunt_from, which after a failed
+  // presync or a loss is the first one that starts in the next word.
   align_state_e model_state;
   int model_rot;
   int model_try;
@@ -310,7 +313,7 @@ module tb_msn_rx_aligner;
         if (model_bad == LOSS_BAD) begin
           model_state = ALIGN_HUNT;
           model_bad = 0;
-          model_hunt_from = last_bit + 1;
+          model_hunt_from = base + LINE_WORD + 63;
           result.loss = 1'b1;
         end else begin
           model_next_end = last_bit + longint'(frame_len(m_sel));
@@ -332,7 +335,7 @@ module tb_msn_rx_aligner;
           end
         end else if (model_try == int'(M_512)) begin
           model_state = ALIGN_HUNT;
-          model_hunt_from = last_bit + 1;
+          model_hunt_from = base + LINE_WORD + 63;
         end else begin
           model_try++;
           model_next_end = model_anchor + longint'(frame_len(model_try));
@@ -645,7 +648,7 @@ module tb_msn_rx_aligner;
         for (int confirming = 0; confirming < 2; confirming++) begin
           int m_sel = runs % NUM_M;
           int shift = confirming * (frame_len(m_sel) % WORD_BITS);
-          int lead_words = $urandom_range(2, 0);
+          int lead_words = (rot + confirming) % 3;
           int lead = (offsets[idx] - shift + WORD_BITS) % WORD_BITS + WORD_BITS * lead_words;
           restart(m_sel, rot, lead, 0);
           run_until_sync(frame_cycles(m_sel, 2) + 40);
@@ -714,13 +717,12 @@ module tb_msn_rx_aligner;
       end
     end
 
-    // same position under two rotations: 0, 90, 180, 270 order; the lower one must win
+    // a position that matches under two rotations takes the lower one
     foreach (cases[idx]) begin
       int winner = cases[idx][2];
       int lead = WORD_BITS + 2 * $urandom_range(600, 0);
       restart(int'(M_256), winner, lead, 0);
-      gen_override_at = longint'(lead);
-      gen_override = {rotated[cases[idx][1]][63:32], rotated[cases[idx][0]][31:0]};
+      gen_put[longint'(lead)] = {rotated[cases[idx][1]][63:32], rotated[cases[idx][0]][31:0]};
       while (out_state == ALIGN_HUNT) step();
       if (int'(out_rotation) != winner) begin
         fail($sformatf("hunt order: rotation %0d taken, expected %0d", out_rotation, winner));
@@ -733,8 +735,7 @@ module tb_msn_rx_aligner;
     begin
       int lead = 2 * WORD_BITS + 300;
       restart(int'(M_256), 0, lead, 0);
-      gen_override_at = -32;
-      gen_override = PATTERN;
+      gen_put[-32] = PATTERN;
       step();
       run(LATENCY);
       if (out_state != ALIGN_HUNT) fail("hunt took a candidate from before the first word");
@@ -746,12 +747,31 @@ module tb_msn_rx_aligner;
     begin
       int lead = WORD_BITS + 700;
       restart(int'(M_320), 0, lead, 0);
-      gen_override_at = longint'(lead) - 64'd10;
-      gen_override = {rotated[3][63:32] ^ 32'h0001_0001, rotated[3][31:0]};
+      gen_put[longint'(lead)-64'd10] = {rotated[3][63:32] ^ 32'h0001_0001, rotated[3][31:0]};
       while (out_state == ALIGN_HUNT) step();
       if (out_rotation != 2'd3) fail("earliest candidate not taken");
       run_until_sync(frame_cycles(int'(M_512), 2) + frame_cycles(int'(M_320), 2) + 40);
       if (out_rotation != 2'd0) fail("no lock after a false hunt");
+    end
+    // after a failed presync, hunt resumes with words that start in the next line word
+    begin
+      longint anchor = 2000;
+      longint last_check = anchor + 63 + longint'(frame_len(int'(M_512)));
+      longint next_word = (last_check / LINE_WORD + 1) * LINE_WORD;
+      restart(int'(M_512), 0, 9000, 0);
+      for (int frame = 0; frame < 8; frame++) begin
+        gen_err[frame] = {4{16'h0F0F}};
+      end
+      gen_put[anchor] = PATTERN;
+      gen_put[last_check-53] = rotated[2];  // ends in the checked word, after the check
+      gen_put[next_word-30] = rotated[1];  // starts in the checked word
+      gen_put[next_word+100] = PATTERN;
+      while (out_state == ALIGN_HUNT) step();
+      while (out_state == ALIGN_PRESYNC) step();
+      while (out_state == ALIGN_HUNT) step();
+      if (out_rotation != 2'd0 || cycle != word_cycle[next_word/LINE_WORD] + LATENCY) begin
+        fail($sformatf("hunt after a failed presync took rotation %0d", out_rotation));
+      end
     end
     $display("hunt rules: passed");
   endtask
@@ -760,9 +780,11 @@ module tb_msn_rx_aligner;
   task automatic test_loss_count();
     for (int trial = 0; trial < 3; trial++) begin
       int m_sel = $urandom_range(4, 0);
+      int rot = $urandom_range(3, 0);
       int first;
       int expect_cycle;
-      restart(m_sel, $urandom_range(3, 0), $urandom_range(3 * WORD_BITS, 0), 0);
+      longint loss_word;
+      restart(m_sel, rot, $urandom_range(3 * WORD_BITS, 0), 0);
       run_until_sync(frame_cycles(m_sel, 2) + 40);
       first = gen_frame + 2;
       for (int frame = first; frame < first + 4; frame++) begin
@@ -771,6 +793,11 @@ module tb_msn_rx_aligner;
       for (int frame = first + 5; frame < first + 10; frame++) begin
         gen_err[frame] = error_mask(int'(tol) + 1 + trial);
       end
+
+      // an alignment word that starts in the loss word is not hunted
+      loss_word = (truth_pos[0] + (longint'(first) + 64'd9) * longint'(frame_len(m_sel)) + 63) /
+          LINE_WORD;
+      gen_put[(loss_word+1)*LINE_WORD-20] = turn64(PATTERN, (rot + 1) % 4);
       run_to_frame(first + 6);
       if (losses != 0) fail("loss after four bad words");
       run_until_loss(frame_cycles(m_sel, 4));
