@@ -13,7 +13,7 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal --x-assign uniq
 
 UNIT_TESTS := $(basename $(notdir $(wildcard dv/tb/unit/tb_*.sv)))
 
-.PHONY: all lint elab test unit top model mutants mutants-draw synth pnr clean
+.PHONY: all lint elab test unit top longrun model mutants mutants-draw synth pnr clean
 
 all: lint test elab
 
@@ -60,6 +60,20 @@ $(BUILD)/cases/done: dv/model/gen_cases.py dv/model/msn_model.py
 $(BUILD)/top/Vtb_msn_fec_hd: $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv) $(HD_F)
 	mkdir -p $(BUILD)/top
 	$(VERILATOR_SIM) -f $(HD_F) -f dv/tb/tb.f --top-module tb_msn_fec_hd -GENGINES=$(ENGINES) -Mdir $(BUILD)/top > $(BUILD)/top/build.log
+
+# LONG RUN (outside CI)
+# Loopback at the error rate of rx_loopback_ber, the highest at which the test list locks, with
+# RX_CFG.TOL at its reset value of 6. Any loss of frame fails. Under ten minutes.
+LONGRUN_MODE ?= 00
+LONGRUN_BER ?= 1e-4
+LONGRUN_FRAMES ?= 50000
+
+longrun: $(BUILD)/top/Vtb_msn_fec_hd
+	mkdir -p $(BUILD)/longrun
+	$< +verilator+rand+reset+2 +verilator+seed+21 +test=rx_longrun +mode=$(LONGRUN_MODE) \
+	  +ber=$(LONGRUN_BER) +frames=$(LONGRUN_FRAMES) +seed=21 +dump=$(BUILD)/longrun \
+	  | tee $(BUILD)/longrun/sim.log
+	grep -q "^TEST PASSED" $(BUILD)/longrun/sim.log
 
 # MUTANTS
 mutants:

@@ -115,8 +115,11 @@ names the unit that will carry the test.
        at a BER of 2e-2.
      - minor
      - Tolerance register, 6 by default.
-     - Register reset value in ``regs_reset``. The long run is not built yet
-       (aligner).
+     - Register reset value in ``regs_reset``. ``make longrun`` (outside CI)
+       ran 50,000 frames at m = 256 with TOL = 6 at 1e-4, the highest error
+       rate of the test list, and again at 2e-2, with no loss of frame. The
+       test plan (Long run) gives the figures and what a run of this length
+       cannot show.
    * - DR-13
      - Output tied to the next frame start varies by one cycle.
      - minor

@@ -78,6 +78,9 @@ Weaknesses
 * The deframer's header decision has no spare cycle before the block starts
   (guarded by an assertion), and a loss that arrives after that decision
   still lets the block through.
+* The long run covers 50,000 frames, far too few to show a false-loss
+  interval like the one in DR-12 (the test plan, Long run, gives the rates),
+  so the margin of ``RX_CFG.TOL`` = 6 at 2e-2 rests on the binomial estimate.
 * Nothing has been synthesized with the OpenROAD flow. Timing at 450 MHz is
   estimated per unit from Yosys logic depth or small ABC runs only. The
   encoder's stall fans out to about 59,000 flop enables, and its 40 row

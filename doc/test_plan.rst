@@ -65,7 +65,9 @@ Unit testbenches
    * - ``tb_msn_rx_aligner``
      - lock from every rotation and word-boundary offset, lock time, the
        straddling word at 270 degrees, loss on the fifth bad word and not the
-       fourth, tolerance, slip, gaps, soft reset, length update
+       fourth, tolerance, slip, gaps, soft reset, length update, hunt after a
+       failed presync or a loss taking only alignment words that start in the
+       next word
    * - ``tb_msn_rx_deframer``
      - frame positions for every m, header errors with three and four bit
        errors, prediction, LOM, drain and mode switch, loss
@@ -115,11 +117,60 @@ by ``check_tx.py``.
    * - ``rx_lock_*``
      - lock from each rotation and a spread of offsets, lock time within three
        frames
+   * - ``rx_srst``
+     - receive soft reset twice in mid-traffic on a locked loopback (m = 384,
+       90 degrees): no client word while it is held, the transmit line and
+       ``o_tx_tready`` undisturbed (checked by ``check_tx.py``), an APB access
+       and a client beat in the first cycle after each release (a read of
+       ``STATUS`` after one, a write of ``IRQ_STATUS`` after the other),
+       relock, and delivery in order with none duplicated and one gap per
+       reset
    * - ``rx_case_*``
      - model-generated line streams played into the receiver: clean frames,
        the alignment word straddling two words under 270 degrees, start
        offsets at the word boundaries, loss after five bad words and not four,
        header errors, bit slip
+
+Long run
+--------
+
+``make longrun`` runs ``rx_longrun`` outside CI, because it takes several
+minutes. The transmit line is looped back at m = 256, t = 2 with
+binary-symmetric errors at 1e-4, the highest error rate at which a test in the
+list locks (``rx_loopback_ber``), and ``RX_CFG.TOL`` at its reset value of 6.
+The client is idle and nothing is dumped. Any loss of frame fails the run.
+``LONGRUN_BER``, ``LONGRUN_MODE`` and ``LONGRUN_FRAMES`` override the
+defaults.
+
+At 1e-4 no alignment word is expected to have more than six errors, so we
+also ran it at 2e-2, the error rate of DR-12, where about one word in 3,400
+is bad and must be bridged by the flywheel. Neither run is long enough to show
+the false-loss interval of the finding itself, which at a tolerance of 3 is
+about one loss in 10^7 frames. At a tolerance of 6 the binomial estimate is
+about 2e-18 losses per frame at 2e-2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 18 18 16 18
+
+   * - Bit error rate
+     - Frames
+     - Bit errors
+     - Header errors
+     - Losses of frame
+     - Wall time
+   * - 1e-4
+     - 50,000
+     - 327,811
+     - 0
+     - 0
+     - 7.3 min
+   * - 2e-2
+     - 50,000
+     - 65,645,994
+     - 1,936
+     - 0
+     - 7.5 min
 
 Planned tests
 -------------

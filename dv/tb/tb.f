@@ -5,4 +5,5 @@ dv/tb/msn_tb_client_sink.sv
 dv/tb/msn_tb_line_sink.sv
 dv/tb/msn_tb_rx_driver.sv
 dv/tb/msn_tb_frame_monitor.sv
+dv/tb/msn_tb_rx_dump.sv
 dv/tb/tb_msn_fec_hd.sv

@@ -137,6 +137,18 @@ module tb_msn_fec_hd
       .i_pslverr(o_pslverr)
   );
 
+  msn_tb_rx_dump #(
+      .ENGINES(ENGINES)
+  ) rx_dump (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_line_data (i_rx_line_data),
+      .i_line_valid(i_rx_line_valid),
+      .i_rx_tdata  (o_rx_tdata),
+      .i_rx_tvalid (o_rx_tvalid),
+      .i_rx_tuser  (o_rx_tuser)
+  );
+
   // TEST SETTINGS
   string                  test_name;
   string                  dump_dir;
@@ -1055,14 +1067,18 @@ module tb_msn_fec_hd
     longint unsigned        corrected_ones;
     longint unsigned        corrected_zeros;
     string                  name;
+    int                     frames;
+    if (!$value$plusargs("frames=%d", frames)) frames = 30;
     rx_loopback_start(rotation, offset, error_rate);
+    if (rx_dump.model_only) sink.check = SINK_NONE;
     sink.allow_loss = slip_bits != 0;
     if (slip_bits != 0) begin
       receiver.slip_bits  = slip_bits;
       receiver.slip_cycle = receiver.cycle + frames_to_cycles(real'(slip_frames), test_mode);
     end
-    wait_segment_frames(monitor.segment_frames + 30);
+    wait_segment_frames(monitor.segment_frames + frames);
     rx_wait_delivered();
+    if (rx_dump.model_only) wait_segment_frames(monitor.segment_frames + WINDOW_MAX + 2);
 
     snapshot();
     expect_counter(CNT_RX_WORDS, longint'(sink.received));
@@ -1072,7 +1088,7 @@ module tb_msn_fec_hd
     read_counter(CNT_CORR_ZEROS, corrected_zeros);
     if (slip_bits != 0) begin
       if (lof != 1) $fatal(1, "%0d losses of frame for one slip", lof);
-    end else begin
+    end else if (!rx_dump.model_only) begin
       if (lof != 0 || uncorrectable != 0 || sink.user_words != 0)
         $fatal(
             1,
@@ -1087,7 +1103,7 @@ module tb_msn_fec_hd
     end
     if (error_rate == 0.0 && corrected_ones + corrected_zeros != 0)
       $fatal(1, "%0d corrections on an error-free line", corrected_ones + corrected_zeros);
-    if (corrected_ones + corrected_zeros > longint'(receiver.errors_injected))
+    if (!rx_dump.model_only && corrected_ones + corrected_zeros > longint'(receiver.errors_injected))
       $fatal(
           1,
           "%0d corrections for %0d channel errors",
@@ -1314,6 +1330,215 @@ module tb_msn_fec_hd
     finish_tx();
   endtask
 
+  // TEST: RX_SRST
+  // RX_SRST is asserted twice in mid-traffic on a locked loopback. The first access after one
+  // release is a read of STATUS and after the other a write of IRQ_STATUS, each with a client
+  // word taken in the same cycle. The transmit side must not notice the receive reset.
+  task automatic test_rx_srst(int rotation, int offset);
+    localparam int ROUNDS = 2;
+    localparam longint DELIVERED_WORDS = 64;  // words compared after a relock before the next round
+    logic   [31:0] status;
+    logic   [31:0] irq;
+    bit            watching;
+    bit            first_valid;
+    bit            first_ready;
+    bit            first_setup;
+    int            hold_cycles;
+    int            tx_frames_held;
+    longint        held_cycles;
+    longint        rx_words_held;
+    longint        line_idle_held;
+    longint        tready_low_held;
+    longint        release_edge;
+    longint        relock_cycles;
+    longint        relock_max;
+    longint        skipped;
+    longint        compared;
+    longint        gap_words       [$];
+    real           frame_length;
+
+    frame_length = frame_cycles(test_mode);
+    rx_loopback_start(rotation, offset, 0.0);
+    sink.allow_loss = 1'b1;
+    wait_segment_frames(monitor.segment_frames + 4);
+    skipped    = sink.skipped;
+    relock_max = 0;
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      wait_cycles($urandom_range(int'(frame_length), 1));
+      if (sink.skipped != skipped)
+        $fatal(1, "round %0d: %0d words lost before the soft reset", round, sink.skipped - skipped);
+      while (!o_rx_tvalid) @(posedge i_clk);
+      compared = sink.compared;
+      reg_write(REG_CTRL, ctrl_value | 32'h2);
+
+      // held from the cycle after the write to the cycle of the releasing write
+      hold_cycles     = int'(frame_length * (1.0 + 0.5 * real'(round)));
+      held_cycles     = 0;
+      rx_words_held   = 0;
+      line_idle_held  = 0;
+      tready_low_held = 0;
+      tx_frames_held  = monitor.segment_frames;
+      watching        = 1'b1;
+      fork
+        while (watching) begin
+          @(posedge i_clk);
+          if (watching) begin
+            held_cycles++;
+            if (o_rx_tvalid) rx_words_held++;
+            if (!o_tx_line_valid) line_idle_held++;
+            if (!o_tx_tready) tready_low_held++;
+          end
+        end
+        begin
+          wait_cycles(hold_cycles);
+          reg_expect(REG_STATUS, 32'(ALIGN_HUNT), 32'h3 << STATUS_RX_STATE_LSB);
+          client.mode = SOURCE_SATURATE;
+          wait_cycles(2);
+          reg_write(REG_CTRL, ctrl_value & ~32'h2);
+          watching     = 1'b0;
+          release_edge = now();
+          fork
+            if (round == 0) begin
+              reg_read(REG_STATUS, status);
+              reg_write(REG_IRQ_STATUS, IRQ_MASK);
+            end else begin
+              reg_write(REG_IRQ_STATUS, IRQ_MASK);
+              reg_read(REG_STATUS, status);
+            end
+            begin
+              @(posedge i_clk);
+              first_valid = i_tx_tvalid;
+              first_ready = o_tx_tready;
+              first_setup = i_psel && !i_penable;
+            end
+          join
+          client.mode = SOURCE_RATE;
+        end
+      join
+      tx_frames_held = monitor.segment_frames - tx_frames_held;
+
+      $display("rx_srst %s: round %0d held %0d cycles, %0d transmit frames started meanwhile",
+               mode_name(test_mode), round, held_cycles, tx_frames_held);
+      if (rx_words_held != 0) $fatal(1, "%0d receive client words in RX soft reset", rx_words_held);
+      if (line_idle_held != 0 || tready_low_held != 0)
+        $fatal(
+            1,
+            "transmit disturbed by RX soft reset: line valid low %0d cycles, tready low %0d cycles",
+            line_idle_held,
+            tready_low_held
+        );
+      if (tx_frames_held == 0) $fatal(1, "no transmit frame started during the RX soft reset");
+      if (!first_setup || !first_valid || !first_ready)
+        $fatal(
+            1,
+            "first cycle after the RX soft reset: APB setup %0d, tvalid %0d, tready %0d",
+            first_setup,
+            first_valid,
+            first_ready
+        );
+      if (status[STATUS_RX_STATE_LSB+:2] == ALIGN_SYNC)
+        $fatal(1, "STATUS 0x%08h right after the RX soft reset", status);
+      reg_read(REG_IRQ_STATUS, irq);
+      if (irq[IRQ_SYNC] || irq[IRQ_LOF])
+        $fatal(1, "IRQ_STATUS 0x%08h after the clearing write", irq);
+
+      // relock and delivery from the new lock on
+      wait_rx_sync(test_mode, frames_to_cycles(6.0, test_mode) + 2000);
+      relock_cycles = now() - release_edge;
+      if (relock_cycles > relock_max) relock_max = relock_cycles;
+      reg_read(REG_IRQ_STATUS, irq);
+      if (!irq[IRQ_SYNC] || irq[IRQ_LOF]) $fatal(1, "IRQ_STATUS 0x%08h after the relock", irq);
+      while (sink.compared < compared + DELIVERED_WORDS) begin
+        if (now() > release_edge + frames_to_cycles(10.0, test_mode))
+          $fatal(1, "round %0d: %0d words after the relock", round, sink.compared - compared);
+        @(posedge i_clk);
+      end
+      if (sink.skipped == skipped) $fatal(1, "round %0d: no word lost across the reset", round);
+      gap_words.push_back(sink.skipped - skipped);
+      skipped = sink.skipped;
+      $display("rx_srst %s: round %0d relock after %0d cycles, %0d words lost at the reset",
+               mode_name(test_mode), round, relock_cycles, gap_words[$]);
+    end
+
+    rx_wait_delivered();
+    if (sink.skipped != skipped)
+      $fatal(1, "%0d words lost after the last relock", sink.skipped - skipped);
+    snapshot();
+    expect_counter(CNT_RX_WORDS, longint'(sink.received));
+    expect_counter(CNT_LOF, 0);
+    expect_counter(CNT_HDR_ERR, 0);
+    expect_counter(CNT_LOM, 0);
+    if (line.underruns != 0 || client.ready_low_cycles != 0)
+      $fatal(
+          1, "%0d underrun cycles, tready low %0d cycles", line.underruns, client.ready_low_cycles
+      );
+    result("rx_words", $sformatf("%0d", sink.compared));
+    result("rx_words_skipped", $sformatf("%0d", sink.skipped));
+    result("relock_max_cycles", $sformatf("%0d", relock_max));
+    finish_tx();
+  endtask
+
+  // TEST: RX_LONGRUN
+  // Loopback with channel errors over +frames=N frames, run outside the regression. The client
+  // stays idle and nothing is dumped, because only the alignment words matter here. Any loss of
+  // frame fails at once.
+  task automatic test_rx_longrun(int rotation, int offset, real error_rate);
+    longint unsigned        frames_before;
+    longint unsigned        frames_after;
+    longint unsigned        header_errors;
+    longint                 start_edge;
+    logic            [31:0] active;
+    int                     frames;
+    int                     first;
+    string                  name;
+
+    if (!$value$plusargs("frames=%d", frames)) frames = 1000;
+    name = mode_name(test_mode);
+    tx_configure(test_mode, 1'b0, 32'h0);
+    client.close_dump();
+    line.close_dump();
+    sink.close_dump();
+    reg_read(REG_RX_ACTIVE, active);
+    if (active[15:12] != 4'd6) $fatal(1, "RX_ACTIVE 0x%08h, the long run needs TOL = 6", active);
+    rx_start_loopback(rotation, offset, error_rate);
+    line.mode = READY_ALWAYS;
+    wait_rx_sync(test_mode, frames_to_cycles(6.0, test_mode) + 2000);
+
+    reg_write(REG_IRQ_STATUS, IRQ_MASK);
+    reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_LOF);
+    snapshot();
+    read_counter(CNT_RX_FRAMES, frames_before);
+    first      = monitor.segment_frames;
+    start_edge = now();
+    timeout    = start_edge + frames_to_cycles(real'(frames) + 8.0, test_mode) + 10_000;
+    while (monitor.segment_frames < first + frames) begin
+      if (o_irq)
+        $fatal(
+            1,
+            "loss of frame after %0d frames at a bit error rate of %0.1e",
+            monitor.segment_frames - first,
+            error_rate
+        );
+      @(posedge i_clk);
+    end
+
+    snapshot();
+    read_counter(CNT_RX_FRAMES, frames_after);
+    read_counter(CNT_HDR_ERR, header_errors);
+    expect_counter(CNT_LOF, 0);
+    reg_expect(REG_STATUS, 32'(ALIGN_SYNC), 32'h3 << STATUS_RX_STATE_LSB);
+    $display("rx_longrun %s: %0d frames in %0d cycles at a bit error rate of %0.1e, %0d bit errors",
+             name, frames, now() - start_edge, error_rate, receiver.errors_injected);
+    $display("rx_longrun %s: %0d blocks output, %0d header errors, no loss of frame", name,
+             frames_after - frames_before, header_errors);
+    result("frames", $sformatf("%0d", frames));
+    result("rx_frames", $sformatf("%0d", frames_after - frames_before));
+    result("header_errors", $sformatf("%0d", header_errors));
+    result("bit_errors", $sformatf("%0d", receiver.errors_injected));
+    finish_tx();
+  endtask
+
   // TEST: RX_CASE
   function automatic void read_case_keys(string path, ref string keys[string]);
     int    fd;
@@ -1436,6 +1661,27 @@ module tb_msn_fec_hd
     finish_tx();
   endtask
 
+  // RECEIVE DUMP END
+  // The line is held by now. The wait lets the last periods, commits and outputs finish, so the
+  // counters are final.
+  task automatic rx_dump_finish();
+    longint unsigned        value;
+    logic            [31:0] data;
+    wait_cycles(int'(frames_to_cycles(4.0, MODE_RESET)) + 1024);
+    snapshot();
+    rx_dump.mark_snapshot();
+    for (cnt_index_e index = index.first();; index = index.next()) begin
+      read_counter(index, value);
+      rx_dump.record(index.name(), value);
+      if (index == index.last()) break;
+    end
+    reg_read(REG_RX_ACTIVE, data);
+    rx_dump.record("RX_ACTIVE", 64'(data));
+    reg_read(REG_RX_PASSES_ACTIVE, data);
+    rx_dump.record("RX_PASSES_ACTIVE", 64'(data));
+    rx_dump.close();
+  endtask
+
   // TEST SELECTION
   initial begin
     string mode_text;
@@ -1493,6 +1739,8 @@ module tb_msn_fec_hd
       "rx_loopback": test_rx_loopback(rotation, offset, error_rate, slip_frames, slip_bits);
       "rx_latency": test_rx_latency();
       "rx_lock": test_rx_lock();
+      "rx_srst": test_rx_srst(rotation, offset);
+      "rx_longrun": test_rx_longrun(rotation, offset, error_rate);
       "rx_case": begin
         if (!$value$plusargs("case=%s", case_name)) $fatal(1, "rx_case needs +case=NAME");
         test_rx_case(case_name);
@@ -1500,6 +1748,7 @@ module tb_msn_fec_hd
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
+    if (rx_dump.enabled) rx_dump_finish();
     sink.close_dump();
     write_test_files();
     $display("TEST PASSED");

@@ -1,0 +1,97 @@
+// Recorder of the receive line and client words for the decoder model check.
+module msn_tb_rx_dump
+  import msn_pkg::*;
+#(
+    parameter int ENGINES = 64
+) (
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic [HD_LINE_W-1:0] i_line_data,
+    input logic                 i_line_valid,
+    input logic [ CLIENT_W-1:0] i_rx_tdata,
+    input logic                 i_rx_tvalid,
+    input logic                 i_rx_tuser
+);
+
+  // SETTINGS
+  bit     enabled = 1'b0;
+  bit     model_only = 1'b0;  // the model is the only check of the receive output
+  string  folder;
+
+  // STATE
+  longint cycle;  // cycles since the last reset release
+  int     releases = 0;
+  bit     held;
+  int     line_fd = 0;
+  int     client_fd = 0;
+  int     end_fd = 0;
+
+  initial begin
+    string test;
+    int    seed;
+    // +rx_dump alone writes into the +dump folder
+    enabled = bit'($value$plusargs("rx_dump=%s", folder));
+    if (!enabled && $test$plusargs("rx_dump")) begin
+      enabled = 1'b1;
+      if (!$value$plusargs("dump=%s", folder)) folder = ".";
+    end
+    model_only = bit'($test$plusargs("rx_model_only"));
+    if (model_only && !enabled)
+      $fatal(1, "+rx_model_only needs +rx_dump, the model check reads it");
+    if (enabled) begin
+      void'($system({"mkdir -p ", folder}));
+      line_fd   = open({folder, "/rx_line_dump.txt"});
+      client_fd = open({folder, "/rx_client_dump.txt"});
+      end_fd    = open({folder, "/rx_end.txt"});
+      if (!$value$plusargs("test=%s", test)) test = "";
+      if (!$value$plusargs("seed=%d", seed)) seed = 1;
+      $fdisplay(end_fd, "test=%s", test);
+      $fdisplay(end_fd, "seed=%0d", seed);
+      $fdisplay(end_fd, "engines=%0d", ENGINES);
+    end
+  end
+
+  function automatic int open(string path);
+    int fd;
+    fd = $fopen(path, "w");
+    if (fd == 0) $fatal(1, "receive dump: cannot open %s", path);
+    return fd;
+  endfunction
+
+  // RECORDING
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle <= 0;
+      held  <= 1'b1;
+    end else begin
+      if (held) releases <= releases + 1;
+      if (line_fd != 0 && i_line_valid) $fdisplay(line_fd, "%0d %h", cycle, i_line_data);
+      if (client_fd != 0 && i_rx_tvalid)
+        $fdisplay(client_fd, "%0d %h %0d", cycle, i_rx_tdata, i_rx_tuser);
+      cycle <= cycle + 1;
+      held  <= 1'b0;
+    end
+  end
+
+  // END OF TEST
+  task automatic mark_snapshot();
+    if (end_fd != 0) $fdisplay(end_fd, "snapshot_cycle=%0d", cycle);
+  endtask
+
+  task automatic record(string name, longint unsigned value);
+    if (end_fd != 0) $fdisplay(end_fd, "%s=%0d", name.tolower(), value);
+  endtask
+
+  task automatic close();
+    if (!enabled) return;
+    $fdisplay(end_fd, "releases=%0d", releases);
+    $fdisplay(end_fd, "end_cycle=%0d", cycle);
+    $fclose(line_fd);
+    $fclose(client_fd);
+    $fclose(end_fd);
+    line_fd   = 0;
+    client_fd = 0;
+    end_fd    = 0;
+  endtask
+
+endmodule
