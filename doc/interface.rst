@@ -566,12 +566,34 @@ alignment word. Loss is declared on the fifth consecutive bad word, never on
 the fourth. A loss counts in ``CNT_LOF`` and sets ``IRQ_STATUS.LOF``. Entering
 sync sets ``IRQ_STATUS.SYNC``.
 
-After a failed presync or a loss, hunt resumes with the next valid word, so
-positions already passed are not searched again. The frame mode is taken from
-the first header that decodes after sync, and blocks are delivered from that
-frame on. After
-that the mode changes only through a drain. When the new mode has a different
-frame length, the aligner takes the new length from the frame after drain 1.
+After a failed presync or a loss, hunt resumes with the next valid word and
+takes only alignment words that start in that word or later. Positions
+already passed are not searched again, so an alignment word that starts in
+the word of the failed check or the loss is not taken, even when it lies
+after the checked position.
+
+The lock frame is the first frame of the aligned stream. It is the frame whose
+alignment word completed presync when that word starts in the line word that
+completes it. When the word starts in the previous line word, that frame has
+already passed and the frame after it is the lock frame. The frame mode is
+taken from the first header that decodes from the lock frame on, and blocks
+are delivered from that frame on. After that the mode changes only through a
+drain.
+
+A change of frame length takes effect at the first frame start after the
+receiver has taken the new mode, which is the start of the frame after
+drain 1. That frame has the new length, so the next alignment word is
+expected at the new distance from its start. Frames that started earlier keep
+the old length.
+
+The aligner follows ``CTRL.RX_SRST`` one cycle late. Line words are ignored
+while the bit is 1, and hunt starts with the first valid word after the
+release, taking only alignment words that start in it or later. A loss that
+the aligner reached by the cycle of the write that sets the bit still counts
+in ``CNT_LOF`` and sets ``IRQ_STATUS.LOF``, and a sync gain still sets
+``IRQ_STATUS.SYNC``, although they arrive in the first cycle of the reset.
+``STATUS.RX_STATE`` and ``STATUS.RX_ROTATION`` read 0 from the second cycle
+after that write.
 
 A frame whose header does not decode while the alignment holds keeps its
 place in the chain. Its multiframe index, mode and chain are predicted from
@@ -637,7 +659,10 @@ component from its read cycle, inclusive, up to its commit cycle, whether they
 come from a crossing decode or from an earlier decode of the same component.
 It keeps two positions. At its commit the decode is dropped whole when one of
 its own positions is among the recorded ones or when more than two were
-recorded. Dropped decodes count in ``CNT_DECODE_DROP``.
+recorded. Only a decode that succeeds with at least one position can be
+dropped, and its positions are those the engine found, before any discard.
+Every committed flip in its component is one recording, so a bit flipped twice
+in flight counts twice. Dropped decodes count in ``CNT_DECODE_DROP``.
 
 Configuration limit
 ~~~~~~~~~~~~~~~~~~~
@@ -690,7 +715,9 @@ happens.
 
 After a loss no new block enters the window. P(n+1) - P(n) of the last
 period before the loss is repeated (flywheel), so the blocks in the window are
-decoded and output at their normal times. Once the last block received before
+decoded and output at their normal times. The flywheel step is c(L+1) -
+c(L), where frame L+1 is the frame at which the loss is declared. When the
+line stops without a loss, the last period issues all its slots. Once the last block received before
 the loss has left, the window is empty and the period timer stops. It starts
 again with the first block after sync returns, and the skipped frames count in
 ``CNT_LOF_FRAMES``.
@@ -698,7 +725,9 @@ again with the first block after sync returns, and the skipped frames count in
 A mode change starts an empty window. When the first block of the new mode
 arrives, the drain blocks of the old mode that are still in the window are
 discarded without output, and the periods of the new mode start with that
-block. W and the passes values held by ``STATUS.RX_CFG_WAIT`` apply at this
+block. The last period of the old mode ends in cycle c(n) + D_P, where n is
+the first frame of the new mode, and only old blocks whose output starts
+before that cycle leave the window. W and the passes values held by ``STATUS.RX_CFG_WAIT`` apply at this
 point, and also when the window is empty after a loss or an RX soft reset.
 
 Output, latency and loss
@@ -719,7 +748,8 @@ flipped. Both count over information and parity bits in ``CNT_CORR_ONES`` and
 
 Block b is uncorrectable when, in cycle P(b+W-1) + L_D of the period in
 which it is block 0, any row component of its own pair or any column
-component of the pair it forms with block b+1 has a nonzero syndrome. That is
+component of the pair it forms with block b+1 has a nonzero syndrome. A
+syndrome is nonzero when any of S_1 to S_(2t-1) or P is nonzero. That is
 the state after every decode of the periods before. A pair that does not exist
 is not checked. An uncorrectable block counts in ``CNT_UNCORR`` and its client
 words carry ``o_rx_tuser``. A block that leaves the window without output

@@ -1,0 +1,212 @@
+#!/usr/bin/env python3
+import os
+
+# Threaded BLAS spins and stalls on a loaded machine, and every product here is small.
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+import argparse
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import msn_hd_decoder_model as dm
+import msn_model as mm
+
+LINE_FILE = "rx_line_dump.txt"
+CLIENT_FILE = "rx_client_dump.txt"
+END_FILE = "rx_end.txt"
+COUNTERS = ("corr_ones", "corr_zeros", "uncorr", "lof", "lof_frames", "lom", "hdr_err", "prbs_err",
+            "bip_err", "sd_overrun", "rx_frames", "decode_drop", "rx_words")
+SETTLE_MARGIN = 256  # cycles after the last output start, on top of one frame period
+
+
+# DUMP FILES
+def read_end(path: Path) -> dict:
+    keys = {}
+    for line in path.read_text().splitlines():
+        key, sep, value = line.strip().partition("=")
+        if sep:
+            keys[key] = value
+    return keys
+
+
+def read_cycle_words(path: Path, width: int, with_user: bool = False):
+    cycles, words, users = [], [], []
+    with open(path) as fh:
+        for n, line in enumerate(fh):
+            parts = line.split()
+            if not parts:
+                continue
+            if len(parts) != (3 if with_user else 2):
+                raise ValueError(f"{path.name} line {n + 1}: {len(parts)} fields")
+            cycles.append(int(parts[0]))
+            words.append(parts[1])
+            if with_user:
+                users.append(int(parts[2]))
+    bits = mm.hex_to_bits(words, width)
+    cycles = np.array(cycles, dtype=np.int64)
+    if with_user:
+        return cycles, bits, np.array(users, dtype=np.uint8)
+    return cycles, bits
+
+
+# COMPARISON
+def word_text(word: np.ndarray, user: int) -> str:
+    return f"word 0x{mm.bits_to_int(word[:32]):08x}.. tuser {user}"
+
+
+def mismatch(seed, frame, cycle, expected, got) -> str:
+    return f"(seed {seed}, frame {frame}, cycle {cycle}, expected {expected}, got {got})"
+
+
+def frame_text(ob) -> str:
+    blk = ob.block
+    return (f"mfi {blk.fields.mfi} (window {ob.window} block {ob.index}, "
+            f"line bit {blk.frame.position})")
+
+
+def compare_words(result, got_cycles, got_words, got_users, seed) -> tuple[list, int]:
+    """Word and tuser mismatches first, then a word that leaves before its block's output start."""
+    words, users, owners = result.words()
+    problems = []
+    common = min(len(words), len(got_words))
+    for n in range(common):
+        ob = owners[n][0]
+        if not np.array_equal(words[n], got_words[n]) or users[n] != got_users[n]:
+            diff = int(np.count_nonzero(words[n] != got_words[n]))
+            got = f"{word_text(got_words[n], got_users[n])}, {diff} bits differ"
+            problems.append(mismatch(seed, frame_text(ob), int(got_cycles[n]),
+                                     f"client word {n} {word_text(words[n], users[n])}", got))
+            break
+    if len(got_words) > len(words):
+        n = len(words)
+        problems.append(mismatch(seed, "-", int(got_cycles[n]), f"{len(words)} client words",
+                                 f"client word {n} {word_text(got_words[n], got_users[n])}"))
+    elif len(words) > len(got_words):
+        n = len(got_words)
+        ob = owners[n][0]
+        problems.append(mismatch(seed, frame_text(ob), ob.block.output_cycle,
+                                 f"client word {n} {word_text(words[n], users[n])}",
+                                 f"{len(got_words)} client words"))
+    for n in range(common):
+        ob = owners[n][0]
+        if got_cycles[n] <= ob.block.output_cycle:
+            problems.append(mismatch(seed, frame_text(ob), int(got_cycles[n]),
+                                     f"client word {n} after the block's output start in cycle "
+                                     f"{ob.block.output_cycle}", "the word earlier"))
+            break
+    return problems, common
+
+
+def compare_counters(result, end: dict, seed) -> list:
+    problems = []
+    cycle = end.get("snapshot_cycle", "-")
+    for name in COUNTERS:
+        expected = result.counters[name]
+        key = f"cnt_{name}"
+        if expected is None:
+            problems.append(mismatch(seed, "-", cycle, f"CNT_{name.upper()} predicted",
+                                     "no prediction from the model"))
+        elif key not in end:
+            problems.append(mismatch(seed, "-", cycle, f"CNT_{name.upper()} = {expected}",
+                                     "no value in the dump"))
+        elif int(end[key]) != expected:
+            problems.append(mismatch(seed, "-", cycle, f"CNT_{name.upper()} = {expected}",
+                                     f"{int(end[key])}"))
+    return problems
+
+
+def main(argv=None) -> int:
+    ap = argparse.ArgumentParser(description="Compare the receive output of a testbench run with "
+                                 "the HD decoder model.")
+    ap.add_argument("dump", type=Path, help="folder with the receive dump of the testbench")
+    ap.add_argument("--galois", choices=("bm", "bch"), default="bm",
+                    help="galois reference for failed decodes: Berlekamp-Massey and root search "
+                    "(default) or the BCH decoder, which takes about 30 ms a word")
+    ap.add_argument("--sent", type=Path,
+                    help="client words given to the transmitter; the model output must be their "
+                    "start (error-free or correctable line)")
+    args = ap.parse_args(argv)
+
+    for name in (LINE_FILE, CLIENT_FILE, END_FILE):
+        if not (args.dump / name).exists():
+            print(f"CHECK FAILED: {args.dump / name} missing")
+            return 1
+    end = read_end(args.dump / END_FILE)
+    seed = end.get("seed", "?")
+    needed = ("snapshot_cycle", "engines", "rx_active", "rx_passes_active", "releases")
+    missing = [k for k in needed if k not in end]
+    if missing:
+        print(f"CHECK FAILED: {END_FILE} lacks {', '.join(missing)} (the test did not finish?)")
+        return 1
+    if int(end["releases"]) != 1:
+        print(f"CHECK FAILED: {end['releases']} reset releases in the dump, the model takes one")
+        return 1
+
+    start = time.time()
+    line_cycles, line_words = read_cycle_words(args.dump / LINE_FILE, mm.HD_LINE_W)
+    got_cycles, got_words, got_users = read_cycle_words(args.dump / CLIENT_FILE, mm.CLIENT_W,
+                                                        with_user=True)
+    cfg = dm.DecoderConfig.from_registers(int(end["rx_active"]), int(end["rx_passes_active"]),
+                                          int(end["engines"]))
+    result = dm.run(line_words, line_cycles, cfg, capture=True)
+    model_time = time.time() - start
+    mismatches, stats = dm.verify_captures(result.captures, args.galois)
+    galois_time = time.time() - start - model_time
+
+    print(f"test: {end.get('test', '?')}, seed {seed}, engines {cfg.engines}, window {cfg.window}, "
+          f"passes {'/'.join(str(p) for p in cfg.passes)}"
+          + ("" if cfg.valid() else " (outside the configuration limit, slots are cut at the "
+             "next period)"))
+    print(f"line words: {len(line_words)}, blocks: {sum(len(w.blocks) for w in result.windows)} in "
+          f"{len(result.windows)} windows, blocks output: {len(result.outputs)}")
+    print(f"decodes: {stats['decodes']} with nonzero syndrome, {stats['corrected']} corrected, "
+          f"{stats['failed']} failed ({stats['distinct_failed']} distinct), "
+          f"{result.counters['decode_drop']} dropped")
+    print(f"model {model_time:.1f} s, galois check {galois_time:.1f} s")
+    for note in result.notes:
+        print(f"note: {note}")
+
+    problems = []
+    for cap, what, reference in mismatches[:5]:
+        problems.append(mismatch(seed, "-", cap.cycle, f"galois {reference}",
+                                 f"model ({cap.ok}, {cap.positions}): {what}, m {cap.m} t {cap.t}"))
+    if len(mismatches) > 5:
+        problems.append(f"{len(mismatches) - 5} more decodes disagree with galois")
+
+    settle = result.last_activity() + int(np.ceil(max(
+        (mm.mode_info(ob.block.mode).cycles for ob in result.outputs), default=0))) + SETTLE_MARGIN
+    if int(end["snapshot_cycle"]) < settle:
+        problems.append(mismatch(seed, "-", end["snapshot_cycle"],
+                                 f"counter snapshot after cycle {settle}", "an earlier snapshot"))
+
+    word_problems, compared = compare_words(result, got_cycles, got_words, got_users, seed)
+    problems += word_problems
+    problems += compare_counters(result, end, seed)
+
+    if args.sent is not None:
+        sent = mm.read_client_file(args.sent)
+        words, users, _ = result.words()
+        if len(words) > len(sent) or not np.array_equal(words, sent[:len(words)]) or users.any():
+            problems.append(f"model output is not the start of {args.sent.name}")
+        else:
+            print(f"model output: the first {len(words)} of {len(sent)} sent words, no tuser")
+
+    print(f"client words: {len(got_words)} received, {len(result.words()[0])} expected, "
+          f"{compared} compared")
+    if problems:
+        print(f"first mismatch: {problems[0]}")
+        for p in problems[1:]:
+            print(f"also: {p}")
+        print("CHECK FAILED")
+        return 1
+    print("CHECK PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

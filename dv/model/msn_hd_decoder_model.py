@@ -1,0 +1,779 @@
+from __future__ import annotations
+
+from collections import deque
+from dataclasses import dataclass, field
+from functools import lru_cache
+
+import numpy as np
+
+import msn_model as mm
+
+# CONSTANTS
+L_D = 16
+D_P = 20
+OUTPUT_OFFSET = 44
+GF_M = 10
+GF_ORDER = (1 << GF_M) - 1
+GF_POLY = 0x409
+SYND_POWERS = (1, 3, 5, 7)
+PARITY = len(SYND_POWERS)  # column of the overall parity in a syndrome row
+
+
+# GF(2^10)
+def _gf_tables() -> tuple[np.ndarray, np.ndarray]:
+    exp = np.zeros(2 * GF_ORDER + 2, dtype=np.int64)
+    log = np.zeros(GF_ORDER + 1, dtype=np.int64)
+    value = 1
+    for i in range(GF_ORDER):
+        exp[i] = value
+        log[value] = i
+        value <<= 1
+        if value >> GF_M:
+            value ^= GF_POLY
+    exp[GF_ORDER:2 * GF_ORDER] = exp[:GF_ORDER]
+    return exp, log
+
+
+GF_EXP, GF_LOG = _gf_tables()
+
+
+def gf_mul(a: np.ndarray, b: np.ndarray) -> np.ndarray:
+    product = GF_EXP[GF_LOG[a] + GF_LOG[b]]
+    return np.where((a == 0) | (b == 0), 0, product)
+
+
+def gf_inv(a: np.ndarray) -> np.ndarray:
+    return np.where(a == 0, 0, GF_EXP[(GF_ORDER - GF_LOG[a]) % GF_ORDER])
+
+
+# COMPONENT SYNDROMES
+@lru_cache(maxsize=None)
+def position_powers(m: int) -> np.ndarray:
+    """alpha^(k*e) for k = 1, 3, 5, 7 at every position s of a component, e = 2m-2-s."""
+    e = 2 * m - 2 - np.arange(2 * m - 1)
+    out = np.stack([GF_EXP[(k * e) % GF_ORDER] for k in SYND_POWERS])
+    out.flags.writeable = False
+    return out
+
+
+def syndromes(components: np.ndarray) -> np.ndarray:
+    """Rows of 2m component bits to rows of (S1, S3, S5, S7, P)."""
+    comps = np.asarray(components, dtype=np.int64)
+    m = comps.shape[1] // 2
+    powers = position_powers(m)
+    out = np.zeros((comps.shape[0], PARITY + 1), dtype=np.int64)
+    body = comps[:, :2 * m - 1]
+    for n in range(PARITY):
+        out[:, n] = np.bitwise_xor.reduce(body * powers[n][None, :], axis=1)
+    out[:, PARITY] = comps.sum(axis=1) & 1
+    return out
+
+
+def syndrome_nonzero(synd: np.ndarray, t: int) -> np.ndarray:
+    return (synd[..., :t] != 0).any(axis=-1) | (synd[..., PARITY] != 0)
+
+
+def flip_contribution(m: int, s: int) -> np.ndarray:
+    """Syndrome change when bit s of a component toggles."""
+    out = np.zeros(PARITY + 1, dtype=np.int64)
+    if s <= 2 * m - 2:
+        out[:PARITY] = position_powers(m)[:, s]
+    out[PARITY] = 1
+    return out
+
+
+# COMPONENT DECODE
+def _berlekamp_massey(seq: np.ndarray) -> tuple[np.ndarray, np.ndarray]:
+    """Connection polynomials and linear complexities of rows of syndromes S1..S2t."""
+    lanes, steps = seq.shape
+    width = steps + 1
+    conn = np.zeros((lanes, width), dtype=np.int64)
+    conn[:, 0] = 1
+    prev = conn.copy()
+    length = np.zeros(lanes, dtype=np.int64)
+    shift = np.ones(lanes, dtype=np.int64)
+    last = np.ones(lanes, dtype=np.int64)
+    columns = np.arange(width)[None, :]
+    for r in range(steps):
+        # the discrepancy of every second step is zero for syndromes of a binary word
+        if r % 2:
+            shift += 1
+            continue
+        d = seq[:, r].copy()
+        for i in range(1, r + 1):
+            d ^= gf_mul(conn[:, i], seq[:, r - i])
+        nonzero = d != 0
+        index = columns - shift[:, None]
+        shifted = np.where(index >= 0, np.take_along_axis(prev, np.clip(index, 0, None), axis=1), 0)
+        updated = conn ^ gf_mul(gf_mul(d, gf_inv(last))[:, None], shifted)
+        grow = nonzero & (2 * length <= r)
+        prev = np.where(grow[:, None], conn, prev)
+        last = np.where(grow, d, last)
+        length = np.where(grow, r + 1 - length, length)
+        conn = np.where(nonzero[:, None], updated, conn)
+        shift = np.where(grow, 1, shift + 1)
+    return conn, length
+
+
+def _roots(conn: np.ndarray, degree: int, count: int) -> np.ndarray:
+    """Boolean (lanes, count): the locator vanishes at alpha^(-e) for e below count."""
+    e = np.arange(count)
+    value = np.zeros((conn.shape[0], count), dtype=np.int64)
+    for i in range(degree + 1):
+        coef = conn[:, i][:, None]
+        term = GF_EXP[(GF_LOG[coef] + (i * (GF_ORDER - e))[None, :] % GF_ORDER) % GF_ORDER]
+        value ^= np.where(coef == 0, 0, term)
+    return value == 0
+
+
+@dataclass
+class DecodeResult:
+    ok: np.ndarray  # decode succeeded
+    positions: list  # per lane, the component positions to flip (empty on failure)
+
+
+def decode(synd: np.ndarray, m: int, t: int, zero_column=None) -> DecodeResult:
+    """Engine decode of rows (S1, S3, S5, S7, P) as the specification defines its outcome."""
+    synd = np.atleast_2d(np.asarray(synd, dtype=np.int64))
+    lanes = synd.shape[0]
+    if zero_column is None:
+        zero_column = False
+    zero_column = np.broadcast_to(zero_column, lanes)
+
+    # full syndrome sequence, S_2i = S_i^2
+    seq = np.zeros((lanes, 2 * t), dtype=np.int64)
+    for n in range(t):
+        seq[:, 2 * n] = synd[:, n]
+    for i in range(2, 2 * t + 1, 2):
+        seq[:, i - 1] = gf_mul(seq[:, i // 2 - 1], seq[:, i // 2 - 1])
+
+    conn, length = _berlekamp_massey(seq)
+    ok = length <= t
+    # a root outside the shortened length leaves fewer than nu roots inside it
+    roots = _roots(conn[:, :t + 1], t, 2 * m - 1) & ok[:, None]
+    ok &= roots.sum(axis=1) == length
+    extra = (synd[:, PARITY] ^ (length & 1)).astype(bool)
+    ok &= length + extra <= t
+
+    positions = []
+    for lane in range(lanes):
+        if not ok[lane]:
+            positions.append(())
+            continue
+        e = np.flatnonzero(roots[lane])
+        pos = sorted((2 * m - 2 - e).tolist()) + ([2 * m - 1] if extra[lane] else [])
+        if zero_column[lane] and pos and pos[0] < m:
+            ok[lane] = False
+            positions.append(())
+            continue
+        positions.append(tuple(pos))
+    return DecodeResult(ok, positions)
+
+
+# CONFIGURATION
+@dataclass(frozen=True)
+class DecoderConfig:
+    window: int = mm.RX_WINDOW_DEFAULT
+    passes: tuple = (2, 2, 3, 3, 4)  # by m select, as in RX_PASSES
+    engines: int = 64
+    tol: int = mm.RX_TOL_DEFAULT
+    prbs_check: bool = False
+
+    @classmethod
+    def from_registers(cls, rx_active: int, rx_passes_active: int, engines: int) -> DecoderConfig:
+        passes = tuple((rx_passes_active >> (4 * n)) & 0xF for n in range(len(mm.M_VALUES)))
+        return cls(window=rx_active & 0xF, passes=passes, engines=engines,
+                   tol=(rx_active >> 12) & 0xF, prbs_check=bool((rx_active >> 8) & 1))
+
+    def passes_for(self, m: int) -> int:
+        return self.passes[mm.M_VALUES.index(m)]
+
+    def valid(self) -> bool:
+        return all(p >= 1 and p * (self.window - 1) * mm.HD_LINE_W <= self.engines * m
+                   for p, m in zip(self.passes, mm.M_VALUES))
+
+
+def slot_order(window: int, passes: int, m: int, engines: int) -> list:
+    """(pair k, first component) of every slot of a period, in issue order."""
+    pairs = list(range(1, window, 2)) + list(range(2, window, 2))
+    sweep = [(k, j0) for k in pairs for j0 in range(0, m, engines)]
+    return sweep * passes
+
+
+def output_delay(window: int, m: int) -> int:
+    return -(-window * (mm.HDR_W + m * m) // mm.HD_LINE_W)
+
+
+# WINDOW BLOCKS
+@dataclass
+class Block:
+    frame: mm.RxFrame
+    cycle: int  # c(n)
+    next_cycle: int | None  # c(n+1), from the expected start of the next frame
+    received: np.ndarray
+    pred: str  # "prev", "zero" (chain start) or "none" (the pair does not exist)
+    flips: np.ndarray = None
+    uncorrectable: bool = False
+    output_cycle: int | None = None
+    discarded: bool = False
+    drops: int = 0  # decodes of its own pair dropped by the conflict rule
+
+    def __post_init__(self) -> None:
+        if self.flips is None:
+            self.flips = np.zeros_like(self.received)
+
+    @property
+    def fields(self) -> mm.Fields:
+        return self.frame.fields
+
+    @property
+    def mode(self) -> int:
+        return self.frame.fields.mode
+
+    def data(self) -> np.ndarray:
+        return self.received ^ self.flips
+
+    def corrected(self) -> tuple[int, int]:
+        ones = int(np.count_nonzero(self.flips & self.received))
+        return ones, int(np.count_nonzero(self.flips)) - ones
+
+
+@dataclass
+class Window:
+    blocks: list
+    end: str  # "stream", "loss" or "mode"
+    periods: list = field(default_factory=list)  # P(n), flywheel periods included
+    stop: int | None = None  # end of the last period when a mode change ends the window
+
+
+@dataclass
+class Decode:
+    block: int  # row block of the pair
+    component: int
+    positions: tuple
+    issue: int
+    period: int
+    pair: int  # k in the issuing period
+    recorded: list = field(default_factory=list)  # positions flipped in flight
+    sources: list = field(default_factory=list)  # the decode behind each recorded position
+
+
+@dataclass
+class Capture:
+    """A nonzero-syndrome decode as issued, for the independent check."""
+    m: int
+    t: int
+    bits: np.ndarray  # the 2m component bits at the read
+    stored: np.ndarray  # the syndrome row the engine read
+    zero_column: bool
+    ok: bool
+    positions: tuple
+    cycle: int
+
+
+@dataclass
+class WindowLog:
+    decodes: int = 0
+    failures: int = 0
+    flips: int = 0
+    drops: list = field(default_factory=list)  # (commit cycle, dropped decode, recorded positions)
+    discards: list = field(default_factory=list)  # (commit cycle, decode, discarded positions)
+    toggles: list | None = None  # (commit cycle, block, row, column, decode) when traced
+    slots: list | None = None  # (cycle, period, pair k, row block, first component) when traced
+    last_cycle: int = 0
+
+
+# WINDOW SIMULATION
+class WindowRun:
+    def __init__(self, win: Window, cfg: DecoderConfig, capture: list | None = None,
+                 trace: bool = False) -> None:
+        self.win = win
+        self.blocks = win.blocks
+        mode = self.blocks[0].mode
+        md = mm.mode_info(mode)
+        self.m, self.t = md.m, md.t
+        self.cfg = cfg
+        self.capture = capture
+        self.synd: dict[int, np.ndarray] = {}
+        self.inflight: dict[tuple, list] = {}
+        self.log = WindowLog(toggles=[] if trace else None, slots=[] if trace else None)
+
+    # syndromes of pair b (rows of block b, columns of its predecessor), formed on first use
+    def pair_syndromes(self, b: int) -> np.ndarray:
+        if b not in self.synd:
+            self.synd[b] = syndromes(self.component_bits(b))
+        return self.synd[b]
+
+    def component_bits(self, b: int, rows=slice(None)) -> np.ndarray:
+        blk = self.blocks[b]
+        own = blk.data()[rows]
+        if blk.pred == "prev":
+            before = self.blocks[b - 1].data().T[rows]
+        else:
+            before = np.zeros_like(own)
+        return np.concatenate([before, own], axis=-1)
+
+    def pair_exists(self, b: int) -> bool:
+        return 0 <= b < len(self.blocks) and self.blocks[b].pred != "none"
+
+    def run(self) -> WindowLog:
+        w, m, e = self.cfg.window, self.m, self.cfg.engines
+        order = slot_order(w, self.cfg.passes_for(m), m, e)
+        periods = self.win.periods
+        events = []
+        for n, start in enumerate(periods):
+            limit = periods[n + 1] if n + 1 < len(periods) else self.win.stop
+            for i, (k, j0) in enumerate(order):
+                cycle = start + i
+                if limit is not None and cycle >= limit:
+                    break
+                b = n - w + 1 + k
+                if self.pair_exists(b):
+                    events.append((cycle, 1, (n, k, b, j0)))
+        for b, blk in enumerate(self.blocks):
+            blk.output_cycle = output_cycle(self.win, b, self.cfg)
+            if blk.output_cycle is not None:
+                events.append((periods[b + w - 1] + L_D, 0, b))
+            elif self.win.end == "mode":
+                blk.discarded = True
+        events.sort(key=lambda ev: (ev[0], ev[1]))
+
+        pending = deque()
+        for cycle, kind, data in events:
+            while pending and pending[0][0] < cycle:
+                self.commit(*pending.popleft())
+            if kind == 0:
+                self.check(data)
+            else:
+                slot = self.issue(cycle, *data)
+                if slot:
+                    pending.append((cycle + L_D, slot))
+            self.log.last_cycle = max(self.log.last_cycle, cycle)
+        while pending:
+            self.commit(*pending.popleft())
+        return self.log
+
+    def issue(self, cycle: int, n: int, k: int, b: int, j0: int) -> list:
+        m, t = self.m, self.t
+        j1 = min(j0 + self.cfg.engines, m)
+        if self.log.slots is not None:
+            self.log.slots.append((cycle, n, k, b, j0))
+        synd = self.pair_syndromes(b)[j0:j1]
+        busy = np.flatnonzero(syndrome_nonzero(synd, t))
+        if busy.size == 0:
+            return []
+        zero_column = self.blocks[b].pred == "zero"
+        res = decode(synd[busy], m, t, zero_column)
+        self.log.decodes += busy.size
+        self.log.failures += int(np.count_nonzero(~res.ok))
+        if self.capture is not None:
+            bits = self.component_bits(b, j0 + busy)
+            for n_lane, lane in enumerate(busy):
+                self.capture.append(Capture(m, t, bits[n_lane].astype(np.uint8), synd[lane].copy(),
+                                            zero_column, bool(res.ok[n_lane]),
+                                            res.positions[n_lane], cycle))
+        slot = []
+        for n_lane, lane in enumerate(busy):
+            if res.ok[n_lane] and res.positions[n_lane]:
+                dec = Decode(b, j0 + int(lane), res.positions[n_lane], cycle, n, k)
+                self.inflight.setdefault((b, dec.component), []).append(dec)
+                slot.append(dec)
+        return slot
+
+    def commit(self, cycle: int, slot: list) -> None:
+        m = self.m
+        self.log.last_cycle = max(self.log.last_cycle, cycle)
+        for dec in slot:
+            self.inflight[(dec.block, dec.component)].remove(dec)
+        for dec in slot:
+            own = set(dec.positions)
+            if len(dec.recorded) > 2 or own.intersection(dec.recorded):
+                self.blocks[dec.block].drops += 1
+                self.log.drops.append((cycle, dec, tuple(dec.recorded)))
+                continue
+            discarded = []
+            for s in dec.positions:
+                if dec.pair == 1 and s < m:
+                    discarded.append(s)
+                    continue
+                if s < m:
+                    self.toggle(cycle, dec, dec.block - 1, s, dec.component)
+                else:
+                    self.toggle(cycle, dec, dec.block, dec.component, s - m)
+            if discarded:
+                self.log.discards.append((cycle, dec, tuple(discarded)))
+
+    def toggle(self, cycle: int, source: Decode, blk: int, r: int, c: int) -> None:
+        m = self.m
+        self.blocks[blk].flips[r, c] ^= 1
+        self.log.flips += 1
+        if self.log.toggles is not None:
+            self.log.toggles.append((cycle, blk, r, c, source))
+        if self.blocks[blk].pred != "none":
+            self.update(blk, r, m + c, source)
+        if blk + 1 < len(self.blocks) and self.blocks[blk + 1].pred == "prev":
+            self.update(blk + 1, c, r, source)
+
+    def update(self, b: int, j: int, s: int, source: Decode) -> None:
+        if b in self.synd:
+            self.synd[b][j] ^= flip_contribution(self.m, s)
+        for dec in self.inflight.get((b, j), ()):
+            dec.recorded.append(s)
+            dec.sources.append(source)
+
+    def check(self, b: int) -> None:
+        flag = False
+        for q in (b, b + 1):
+            if q == b + 1 and not (q < len(self.blocks) and self.blocks[q].pred == "prev"):
+                continue
+            if self.pair_exists(q) and syndrome_nonzero(self.pair_syndromes(q), self.t).any():
+                flag = True
+        self.blocks[b].uncorrectable = flag
+
+
+# WINDOWS FROM THE RECEIVE MODEL
+def _runs(rx: mm.RxResult) -> tuple[list, list]:
+    syncs = [e[1] for e in rx.events if e[0] == "sync"]
+    losses = [e[1] for e in rx.events if e[0] == "loss"]
+    return syncs, losses
+
+
+def build_windows(rx: mm.RxResult, bits: np.ndarray, word_cycles: np.ndarray,
+                  cfg: DecoderConfig) -> tuple[list, list]:
+    syncs, losses = _runs(rx)
+    total = len(bits)
+    derotated = {}
+    notes = []
+
+    def cycle_of(bit: int) -> int | None:
+        return int(word_cycles[bit // mm.HD_LINE_W]) if 0 <= bit < total else None
+
+    # blocks of each sync run
+    runs = [[] for _ in syncs]
+    for f in rx.frames:
+        if f.fields is None or f.status == "incomplete" or f.reason == "loss":
+            continue
+        if f.rotation not in derotated:
+            derotated[f.rotation] = mm.derotate(bits, f.rotation)
+        md = mm.mode_info(f.fields.mode)
+        received = mm.frame_block(derotated[f.rotation][f.position:f.position + md.frame_bits],
+                                  f.fields.mode).copy()
+        run_index = int(np.searchsorted(syncs, f.position, side="right")) - 1
+        runs[run_index].append(Block(f, cycle_of(f.position), cycle_of(f.position + f.frame_bits),
+                                     received, "none"))
+
+    windows = []
+    hold_until = None
+    for r, blocks in enumerate(runs):
+        run_end = syncs[r + 1] if r + 1 < len(syncs) else total
+        lost = any(syncs[r] <= p < run_end for p in losses)
+        if hold_until is not None:
+            skipped = [blk for blk in blocks if blk.cycle < hold_until]
+            if skipped:
+                notes.append(f"{len(skipped)} blocks after the relock at bit {syncs[r]} arrive "
+                             "before the window has emptied and are skipped")
+            blocks = blocks[len(skipped):]
+        hold_until = None
+        run_windows = []
+        for blk in blocks:
+            if not run_windows or run_windows[-1].blocks[-1].mode != blk.mode:
+                run_windows.append(Window([], "mode"))
+            win = run_windows[-1]
+            previous = win.blocks[-1] if win.blocks else None
+            if blk.fields.chain_start:
+                blk.pred = "zero"
+            elif (previous is not None and not blk.frame.new_pairing
+                  and blk.fields.mfi == (previous.fields.mfi + 1) % mm.MFI_MOD):
+                blk.pred = "prev"
+            win.blocks.append(blk)
+        if run_windows:
+            run_windows[-1].end = "loss" if lost else "stream"
+        for win in run_windows:
+            _periods(win, cfg)
+        windows += run_windows
+        if lost and run_windows:
+            win = run_windows[-1]
+            hold_until = output_cycle(win, len(win.blocks) - 1, cfg)
+    return windows, notes
+
+
+def output_cycle(win: Window, b: int, cfg: DecoderConfig) -> int | None:
+    """Start of the output of block b, None when the block is never output."""
+    last = b + cfg.window - 1
+    if last >= len(win.periods):
+        return None
+    blk = win.blocks[b]
+    delay = output_delay(cfg.window, mm.mode_info(blk.mode).m)
+    return max(blk.cycle + delay, win.periods[last] - D_P) + OUTPUT_OFFSET
+
+
+def _periods(win: Window, cfg: DecoderConfig) -> None:
+    blocks = win.blocks
+    for n, blk in enumerate(blocks):
+        if win.end == "mode" and n == len(blocks) - 1:
+            # the period of the last drain block never starts, the new mode's block arrives
+            win.stop = blk.next_cycle + D_P
+            return
+        if blk.next_cycle is None:
+            return
+        win.periods.append(blk.next_cycle + D_P)
+    if win.end == "loss":
+        # flywheel at the last frame period until the last block has left
+        last = blocks[-1]
+        step = last.next_cycle - last.cycle
+        for k in range(1, cfg.window):
+            win.periods.append(win.periods[-1] + step)
+
+
+# EGRESS AND COUNTERS
+@dataclass
+class OutputBlock:
+    window: int
+    index: int
+    block: Block
+    words: np.ndarray
+    count: int
+    bip: int
+
+
+@dataclass
+class DecoderRun:
+    rx: mm.RxResult
+    windows: list
+    logs: list
+    outputs: list
+    counters: dict
+    captures: list | None
+    notes: list = field(default_factory=list)
+
+    def words(self) -> tuple[np.ndarray, np.ndarray, list]:
+        """Client words in order, their tuser bits and (output block, word) per word."""
+        words, users, owners = [], [], []
+        for ob in self.outputs:
+            if ob.count:
+                words.append(ob.words)
+                users += [int(ob.block.uncorrectable)] * ob.count
+                owners += [(ob, n) for n in range(ob.count)]
+        out = np.concatenate(words) if words else np.zeros((0, mm.CLIENT_W), np.uint8)
+        return out, np.array(users, dtype=np.uint8), owners
+
+    def last_activity(self) -> int:
+        """Latest cycle of a decode, commit or block output start."""
+        cycles = [log.last_cycle + L_D for log in self.logs]
+        cycles += [ob.block.output_cycle for ob in self.outputs]
+        return max(cycles, default=0)
+
+
+def egress(windows: list, rx: mm.RxResult, cfg: DecoderConfig) -> tuple[list, dict, list]:
+    notes = []
+    counters = dict(corr_ones=0, corr_zeros=0, uncorr=0, lof=rx.counters["lof"], lof_frames=0,
+                    lom=rx.counters["lom"], hdr_err=rx.counters["hdr_err"], prbs_err=0, bip_err=0,
+                    sd_overrun=0, rx_frames=0, decode_drop=0, rx_words=0)
+    if rx.counters["lof"]:
+        counters["lof_frames"] = None
+        notes.append("CNT_LOF_FRAMES is not predicted after a loss of frame")
+    if cfg.prbs_check:
+        counters["prbs_err"] = None
+        notes.append("the PRBS31 checker is not modelled")
+    outputs = []
+    for w, win in enumerate(windows):
+        counters["decode_drop"] += sum(blk.drops for blk in win.blocks)
+        before = None
+        for b, blk in enumerate(win.blocks):
+            if blk.output_cycle is None:
+                before = None
+                continue
+            mode = blk.mode
+            md = mm.mode_info(mode)
+            info = mm.info_from_block(blk.data(), mode) ^ mm.scrambler(mode)
+            oh = mm.overhead_unpack(info[:mm.OH_W])
+            count = mm.count_majority(oh, mode)
+            ob = OutputBlock(w, b, blk, mm.extract_payload(info, mode, count), count,
+                             mm.bip8(info[mm.OH_W:mm.OH_W + mm.CLIENT_W * md.slots]))
+            ones, zeros = blk.corrected()
+            counters["corr_ones"] += ones
+            counters["corr_zeros"] += zeros
+            counters["uncorr"] += int(blk.uncorrectable)
+            counters["rx_frames"] += 1
+            counters["rx_words"] += count
+            if (before is not None and not before.block.frame.header_error
+                    and not blk.frame.header_error and not before.block.fields.drain):
+                counters["bip_err"] += bin((oh.bip8 ^ before.bip) & 0xFF).count("1")
+            outputs.append(ob)
+            before = ob
+    return outputs, counters, notes
+
+
+def run(line_words: np.ndarray, word_cycles, cfg: DecoderConfig = DecoderConfig(),
+        capture: bool = False, trace: bool = False) -> DecoderRun:
+    """Receive and decode a line given as valid words with the cycle in which each was taken."""
+    words = np.asarray(line_words, dtype=np.uint8)
+    bits = words.reshape(-1)
+    cycles = np.asarray(word_cycles, dtype=np.int64)
+    if len(cycles) != len(words):
+        raise ValueError(f"{len(words)} line words but {len(cycles)} cycles")
+    rx = mm.Receiver(cfg.tol).run(bits)
+    windows, notes = build_windows(rx, bits, cycles, cfg)
+    captures = [] if capture else None
+    logs = [WindowRun(win, cfg, captures, trace).run() for win in windows]
+    outputs, counters, egress_notes = egress(windows, rx, cfg)
+    return DecoderRun(rx, windows, logs, outputs, counters, captures, notes + egress_notes)
+
+
+# INDEPENDENT CHECK WITH GALOIS
+@lru_cache(maxsize=1)
+def galois_field():
+    import galois
+    return galois.GF(2**GF_M, irreducible_poly="x^10 + x^3 + 1")
+
+
+@lru_cache(maxsize=None)
+def galois_code(t: int):
+    import galois
+    return galois.BCH(1023, 1023 - GF_M * t, extension_field=galois_field())
+
+
+@lru_cache(maxsize=None)
+def _galois_powers(m: int, t: int):
+    gf = galois_field()
+    e = 2 * m - 2 - np.arange(2 * m - 1)
+    return gf(2) ** np.outer(e, np.arange(1, 2 * t + 1))
+
+
+def _galois_syndromes(bits: np.ndarray, m: int, t: int) -> np.ndarray:
+    """S1 to S2t of rows of component bits, by galois field arithmetic."""
+    gf = galois_field()
+    return np.asarray(gf(np.asarray(bits)[:, :2 * m - 1].astype(np.int64)) @ _galois_powers(m, t))
+
+
+def _galois_bm_decode(seq: np.ndarray, m: int, t: int) -> list:
+    """BCH part of the decode of syndrome rows: error positions, or None on failure.
+
+    galois' Berlekamp-Massey gives the characteristic polynomial, whose roots are the error
+    locators alpha^e, and galois evaluates it at every nonzero field element.
+    """
+    import galois
+    gf = galois_field()
+    out = [None] * len(seq)
+    pending, coefs = [], []
+    for n, row in enumerate(seq):
+        if not row.any():
+            out[n] = []
+            continue
+        locator = galois.berlekamp_massey(gf(row), output="characteristic")
+        if locator.degree > t:
+            continue
+        pending.append((n, int(locator.degree)))
+        coefs.append(np.concatenate([np.zeros(t - locator.degree, np.int64),
+                                     np.asarray(locator.coeffs, dtype=np.int64)]))
+    exponents = np.arange(GF_ORDER)
+    points = gf(2) ** exponents
+    for first in range(0, len(pending), 2048):
+        chunk = pending[first:first + 2048]
+        coef = gf(np.stack(coefs[first:first + 2048]))
+        value = gf.Zeros((len(chunk), GF_ORDER))
+        for i in range(t + 1):
+            value = value * points[None, :] + coef[:, i:i + 1]
+        zero = np.asarray(value) == 0
+        for row, (n, degree) in enumerate(chunk):
+            roots = exponents[zero[row]]
+            if len(roots) == degree and not (roots > 2 * m - 2).any():
+                out[n] = sorted((2 * m - 2 - roots).tolist())
+    return out
+
+
+def _apply_rules(found, parity: int, m: int, t: int, zero_column: bool):
+    if found is None:
+        return False, ()
+    degree = len(found)
+    extra = parity ^ (degree & 1)
+    if degree + extra > t:
+        return False, ()
+    positions = tuple(found) + ((2 * m - 1,) if extra else ())
+    if zero_column and positions and positions[0] < m:
+        return False, ()
+    return True, positions
+
+
+def galois_reference(bits: np.ndarray, m: int, t: int, zero_column: bool, method: str = "bm"):
+    """(ok, positions) of a component decode computed with galois alone.
+
+    "bm" runs galois' Berlekamp-Massey and root search, "bch" galois' BCH decoder, which is
+    exact but takes about 30 ms a word.
+    """
+    bits = np.asarray(bits, dtype=np.uint8)
+    parity = int(bits.sum()) & 1
+    if method == "bch":
+        decoded, count = galois_code(t).decode(galois_field().prime_subfield(bits[:2 * m - 1]),
+                                               output="codeword", errors=True)
+        found = None
+        if int(count) >= 0:
+            found = np.flatnonzero(np.asarray(decoded) ^ bits[:2 * m - 1]).tolist()
+    else:
+        found = _galois_bm_decode(_galois_syndromes(bits[None, :], m, t), m, t)[0]
+    return _apply_rules(found, parity, m, t, zero_column)
+
+
+def verify_captures(captures: list, method: str = "bm") -> tuple[list, dict]:
+    """Check every captured decode with galois. Returns mismatches and statistics.
+
+    Decodes that corrected are checked by galois' BCH syndrome check on the corrected word. By
+    unique decoding within t errors, galois' decoder returns the same word. Failed decodes are
+    decoded again from their syndromes by galois, one run per distinct syndrome.
+    """
+    mismatches = []
+    stats = dict(decodes=len(captures), corrected=0, failed=0, distinct_failed=0)
+    groups: dict[tuple, list] = {}
+    for cap in captures:
+        groups.setdefault((cap.m, cap.t), []).append(cap)
+    for (m, t), caps in groups.items():
+        gf = galois_field()
+        code = galois_code(t)
+        bits = np.stack([c.bits for c in caps])
+        seq = _galois_syndromes(bits, m, t)
+        parity = bits.sum(axis=1) & 1
+        for n, cap in enumerate(caps):
+            stored = list(cap.stored[:t]) + [cap.stored[PARITY]]
+            expected = list(seq[n, 0::2]) + [parity[n]]
+            if [int(v) for v in stored] != [int(v) for v in expected]:
+                mismatches.append((cap, "stored syndrome differs from the component bits",
+                                   tuple(expected)))
+
+        # corrected decodes
+        good = [n for n, c in enumerate(caps) if c.ok]
+        if good:
+            fixed = bits[good].copy()
+            for row, n in enumerate(good):
+                fixed[row, list(caps[n].positions)] ^= 1
+            residual = np.asarray(code.detect(gf.prime_subfield(fixed[:, :2 * m - 1])))
+            for row, n in enumerate(good):
+                cap = caps[n]
+                pos = cap.positions
+                degree = len([s for s in pos if s < 2 * m - 1])
+                extra = int(parity[n]) ^ (degree & 1)
+                if (residual[row] or degree + extra > t or (2 * m - 1 in pos) != bool(extra)
+                        or (cap.zero_column and pos and pos[0] < m)):
+                    mismatches.append((cap, "galois does not confirm the correction",
+                                       galois_reference(cap.bits, m, t, cap.zero_column, method)))
+            stats["corrected"] += len(good)
+
+        # failed decodes, one galois decode per distinct syndrome
+        seen = {}
+        failed = [n for n, c in enumerate(caps) if not c.ok]
+        for n in failed:
+            seen.setdefault((tuple(int(v) for v in seq[n]), int(parity[n]), caps[n].zero_column), n)
+        keys = list(seen)
+        if method == "bch":
+            reference = [galois_reference(caps[seen[k]].bits, m, t, k[2], method) for k in keys]
+        else:
+            found = _galois_bm_decode(seq[[seen[k] for k in keys]], m, t)
+            reference = [_apply_rules(f, k[1], m, t, k[2]) for f, k in zip(found, keys)]
+        outcome = dict(zip(keys, reference))
+        for n in failed:
+            cap = caps[n]
+            result = outcome[(tuple(int(v) for v in seq[n]), int(parity[n]), cap.zero_column)]
+            if result[0]:
+                mismatches.append((cap, "the model fails where galois decodes", result))
+        stats["failed"] += len(failed)
+        stats["distinct_failed"] += len(seen)
+    return mismatches, stats

@@ -1,0 +1,439 @@
+import os
+
+# Threaded BLAS spins and stalls on a loaded machine, and every product here is small.
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+import time
+
+import numpy as np
+import pytest
+
+import check_dec
+import msn_hd_decoder_model as dm
+import msn_model as mm
+
+
+# STREAMS
+def transmit(mode, counts, seed=1, drains=None):
+    """Frames of a transmitter from reset, with an optional mode change after frame drains[0]."""
+    tx = mm.Transmitter()
+    frames, sent, n = [], [], 0
+    for i, count in enumerate(counts):
+        words = mm.client_words(n, count, seed)
+        n += count
+        frames.append(tx.frame(mode, count, words))
+        sent.append(words)
+        if drains is not None and i == drains[0]:
+            for d in range(mm.DRAIN_FRAMES, 0, -1):
+                frames.append(tx.frame(mode, 0, drain=d, next_mode=drains[1]))
+                sent.append(np.zeros((0, mm.CLIENT_W), np.uint8))
+            mode = drains[1]
+    return frames, sent
+
+
+def line_bits(frames, offset=0, seed=1):
+    rng = np.random.default_rng(seed)
+    bits = np.concatenate([rng.integers(0, 2, offset, dtype=np.uint8)] + [f.bits for f in frames])
+    starts = offset + np.concatenate([[0], np.cumsum([len(f.bits) for f in frames])[:-1]])
+    return bits, starts
+
+
+def receive(bits, cfg=dm.DecoderConfig(), gaps=None, **kwargs):
+    """Whole line words only, one per cycle, with gaps[i] idle cycles before word i."""
+    words = mm.pack_line(bits[:len(bits) // mm.HD_LINE_W * mm.HD_LINE_W])
+    cycles = np.arange(len(words), dtype=np.int64) + 10
+    for i, idle in (gaps or {}).items():
+        cycles[i:] += idle
+    return dm.run(words, cycles, cfg, **kwargs)
+
+
+def payload_counts(mode, frames, loaded):
+    cmax = mm.mode_info(mode).count_max
+    return [0, 0] + [cmax] * loaded + [0] * (frames - loaded - 2)
+
+
+def sent_words(sent, result):
+    """Sent words of the frames whose blocks were output, in order."""
+    by_mfi = {}
+    for ob in result.outputs:
+        by_mfi.setdefault(ob.block.fields.mfi, ob)
+    out = [sent[mfi] for mfi in sorted(by_mfi) if len(sent[mfi])]
+    return np.concatenate(out) if out else np.zeros((0, mm.CLIENT_W), np.uint8)
+
+
+def assert_galois_agrees(result):
+    mismatches, stats = dm.verify_captures(result.captures)
+    assert not mismatches, mismatches[:3]
+    return stats
+
+
+# FIELD, SYNDROMES AND DECODE AGAINST GALOIS
+@pytest.mark.parametrize("m,t", [(256, 2), (448, 4)])
+def test_syndromes_match_galois(m, t):
+    rng = np.random.default_rng(m + t)
+    comps = rng.integers(0, 2, (20, 2 * m), dtype=np.uint8)
+    gf = dm.galois_field()
+    reference = np.asarray(gf(comps[:, :2 * m - 1].astype(np.int64)) @ dm._galois_powers(m, t))
+    synd = dm.syndromes(comps)
+    assert np.array_equal(synd[:, :t], reference[:, 0::2])
+    assert np.array_equal(synd[:, dm.PARITY], comps.sum(axis=1) & 1)
+    for s in (0, m - 1, m, 2 * m - 2, 2 * m - 1):
+        flipped = comps.copy()
+        flipped[:, s] ^= 1
+        assert np.array_equal(dm.syndromes(flipped), synd ^ dm.flip_contribution(m, s)[None, :])
+
+
+@pytest.mark.parametrize("m,t", [(256, 2), (320, 3), (512, 4)])
+def test_decode_matches_galois_bch(m, t):
+    rng = np.random.default_rng(10 * t + m)
+    md = mm.mode_info(mm.mode_value(m, t))
+    info = rng.integers(0, 2, (m, md.info_cols), dtype=np.uint8)
+    prev = rng.integers(0, 2, (m, m), dtype=np.uint8)
+    comps = mm.hd_components(prev, mm.hd_encode(prev, info, m, t))[:36].copy()
+    first = mm.hd_components(None, mm.hd_encode(None, info, m, t))
+    zero_column = np.arange(len(comps)) % 4 == 0
+    comps[zero_column] = first[:len(comps)][zero_column]
+    for j in range(len(comps)):
+        errors = rng.choice(2 * m - 1, j % (t + 3), replace=False).tolist()
+        if j % 3 == 1:
+            errors[:1] = [2 * m - 1]
+        comps[j, errors] ^= 1
+    res = dm.decode(dm.syndromes(comps), m, t, zero_column)
+    outcomes = set()
+    for j in range(len(comps)):
+        model = (bool(res.ok[j]), res.positions[j])
+        assert model == dm.galois_reference(comps[j], m, t, zero_column[j], "bch"), j
+        assert model == dm.galois_reference(comps[j], m, t, zero_column[j], "bm"), j
+        outcomes.add((model[0], bool(model[1]) and model[1][-1] == 2 * m - 1))
+    assert {(True, False), (True, True), (False, False)} <= outcomes
+
+
+def test_decode_rules_on_chosen_syndromes():
+    m, t = 256, 3
+    zero = np.zeros(dm.PARITY + 1, dtype=np.int64)
+
+    # zero syndrome, parity set: only the extended parity bit flips
+    only_parity = zero.copy()
+    only_parity[dm.PARITY] = 1
+    res = dm.decode(only_parity, m, t)
+    assert res.ok[0] and res.positions[0] == (2 * m - 1,)
+
+    # one error outside the shortened length
+    outside = zero.copy()
+    outside[:dm.PARITY] = [dm.GF_EXP[(k * 1000) % dm.GF_ORDER] for k in dm.SYND_POWERS]
+    outside[dm.PARITY] = 1
+    assert not dm.decode(outside, m, t).ok[0]
+    word = np.zeros(1023, dtype=np.uint8)
+    word[1022 - 1000] = 1
+    decoded, count = dm.galois_code(t).decode(dm.galois_field().prime_subfield(word),
+                                              output="codeword", errors=True)
+    assert int(count) == 1 and not np.asarray(decoded).any()
+
+    # t errors with odd parity need the parity bit too, one more than t
+    comps = np.zeros((2, 2 * m), dtype=np.uint8)
+    comps[:, [5, 300, 400]] = 1
+    comps[1, 2 * m - 1] = 1
+    res = dm.decode(dm.syndromes(comps), m, t)
+    assert list(res.ok) == [True, False]
+    assert res.positions[0] == (5, 300, 400)
+
+    # an all-zero predecessor rejects a column-half position
+    res = dm.decode(dm.syndromes(comps[:1]), m, t, zero_column=True)
+    assert not res.ok[0]
+
+
+# WINDOW, SCHEDULE AND OUTPUT
+def test_clean_line_gives_the_payload():
+    mode = mm.mode_value(384, 3)
+    frames, sent = transmit(mode, payload_counts(mode, 26, 14))
+    bits, _ = line_bits(frames, offset=700)
+    result = receive(bits, capture=True)
+    words, users, _ = result.words()
+    assert len(words) == sum(len(s) for s in sent)
+    assert np.array_equal(words, np.concatenate(sent)) and not users.any()
+    for name, value in result.counters.items():
+        if name not in ("rx_frames", "rx_words"):
+            assert value == 0, name
+    assert result.counters["rx_words"] == len(words)
+    assert result.captures == []
+
+    # fixed latency on a continuous line
+    cfg = dm.DecoderConfig()
+    latency = {ob.block.output_cycle - ob.block.cycle for ob in result.outputs}
+    assert latency == {dm.output_delay(cfg.window, 384) + dm.OUTPUT_OFFSET}
+    first, last = result.outputs[0].block, result.windows[0].blocks[-1]
+    assert first.pred == "none" and result.windows[0].blocks[1].pred == "prev"
+    assert last.output_cycle is None
+
+
+@pytest.mark.parametrize("m,t", [(256, 4), (384, 3), (512, 2)])
+def test_t_errors_per_component_are_corrected(m, t):
+    mode = mm.mode_value(m, t)
+    frames, sent = transmit(mode, payload_counts(mode, 16, 6), seed=m)
+    bits, starts = line_bits(frames, offset=77)
+    target = 5
+    rows = np.repeat(np.arange(m), t)
+    cols = (7 * rows + 37 * np.tile(np.arange(t), m)) % m
+    assert (np.bincount(cols, minlength=m) == t).all()
+    bits[starts[target] + mm.HDR_W + rows * m + cols] ^= 1
+    result = receive(bits, capture=True)
+    words, users, _ = result.words()
+    assert np.array_equal(words, sent_words(sent, result)) and not users.any()
+    assert result.counters["corr_ones"] + result.counters["corr_zeros"] == t * m
+    assert result.counters["uncorr"] == 0 and result.counters["decode_drop"] == 0
+    blk = next(b for b in result.windows[0].blocks if b.fields.mfi == target)
+    assert blk.output_cycle is not None and np.count_nonzero(blk.flips) == t * m
+    stats = assert_galois_agrees(result)
+    assert stats["corrected"] == m and stats["failed"] == 0
+
+
+def conflict_stream(seed, rate):
+    mode = mm.mode_value(256, 2)
+    frames, _ = transmit(mode, payload_counts(mode, 24, 12))
+    bits, _ = line_bits(frames)
+    noisy, _ = mm.add_errors(bits, rate, np.random.default_rng(seed))
+    return frames, noisy
+
+
+def test_row_and_column_claim_one_bit():
+    frames, noisy = conflict_stream(0, 3e-3)
+    result = receive(noisy, capture=True, trace=True)
+    log = result.logs[0]
+    blocks = result.windows[0].blocks
+    cases = []
+    for cycle, dec, recorded in log.drops:
+        for s, source in zip(dec.recorded, dec.sources):
+            if s in dec.positions and source.block != dec.block and s >= 256:
+                cases.append((dec, s, source))
+    assert cases
+    assert result.counters["decode_drop"] == len(log.drops)
+    for dec, s, source in cases:
+        # the crossing decode of the next pair committed first and the row decode was dropped
+        assert source.block == dec.block + 1 and source.component == s - 256
+        assert dec.issue <= source.issue + dm.L_D < dec.issue + dm.L_D
+        row, col = dec.component, s - 256
+        toggles = [t for t in log.toggles if t[1:4] == (dec.block, row, col)]
+        assert len(toggles) == 1 and toggles[0][4] is source
+        blk = blocks[dec.block]
+        sent_bit = frames[blk.fields.mfi].block[row, col]
+        assert blk.received[row, col] != sent_bit and blk.data()[row, col] == sent_bit
+    assert_galois_agrees(result)
+
+
+def test_miscorrection_into_the_outgoing_block():
+    frames, noisy = conflict_stream(9, 4.5e-3)
+    result = receive(noisy, capture=True, trace=True)
+    log = result.logs[0]
+    blocks = result.windows[0].blocks
+    found = 0
+    for cycle, dec, discarded in log.discards:
+        assert dec.pair == 1 and all(s < 256 for s in discarded)
+        oldest = blocks[dec.block - 1]
+        truth = frames[oldest.fields.mfi].block
+        column = dec.component
+        wrong = [s for s in discarded if oldest.received[s, column] == truth[s, column]]
+        kept = [s for s in dec.positions if s >= 256]
+        if not wrong or not kept:
+            continue
+        found += 1
+        assert oldest.output_cycle is not None
+        for s in wrong:
+            assert oldest.flips[s, dec.component] == 0
+            assert oldest.data()[s, dec.component] == truth[s, dec.component]
+        for s in kept:
+            assert any(t[0] == cycle and t[1:4] == (dec.block, dec.component, s - 256)
+                       and t[4] is dec for t in log.toggles)
+    assert found
+    assert_galois_agrees(result)
+
+
+def test_stall_marks_three_blocks_uncorrectable():
+    mode = mm.mode_value(320, 3)
+    frames, sent = transmit(mode, [0, 0] + [40] * 10 + [0] * 10)
+    bits, starts = line_bits(frames)
+    target = 6
+    for r in range(4):
+        for c in range(4):
+            bits[starts[target] + mm.HDR_W + (50 + 30 * r) * 320 + 10 + 41 * c] ^= 1
+    result = receive(bits, capture=True)
+    marked = sorted(ob.block.fields.mfi for ob in result.outputs if ob.block.uncorrectable)
+    assert marked == [target - 1, target, target + 1]
+    assert result.counters["uncorr"] == 3
+    assert result.counters["corr_ones"] + result.counters["corr_zeros"] == 0
+    words, users, owners = result.words()
+    expected = sent_words(sent, result)
+    for n, (ob, _) in enumerate(owners):
+        flagged = ob.block.fields.mfi in marked
+        assert users[n] == flagged
+        if ob.block.fields.mfi != target:
+            assert np.array_equal(words[n], expected[n])
+    stats = assert_galois_agrees(result)
+    assert stats["failed"] > 0 and stats["corrected"] == 0
+
+
+def test_above_threshold_marks_blocks():
+    mode = mm.mode_value(256, 2)
+    frames, _ = transmit(mode, payload_counts(mode, 20, 10))
+    bits, _ = line_bits(frames)
+    noisy, _ = mm.add_errors(bits, 8e-3, np.random.default_rng(4))
+    result = receive(noisy, dm.DecoderConfig(engines=16), capture=True)
+    assert result.counters["uncorr"] >= 8
+    _, users, _ = result.words()
+    assert users.sum() >= 8 * mm.mode_info(mode).count_max
+    stats = assert_galois_agrees(result)
+    assert stats["failed"] > stats["distinct_failed"] > 100
+
+
+def test_slots_are_cut_at_the_next_period():
+    mode = mm.mode_value(256, 4)
+    frames, _ = transmit(mode, [0] * 14)
+    bits, _ = line_bits(frames)
+    noisy, _ = mm.add_errors(bits, 4e-3, np.random.default_rng(2))
+    cfg = dm.DecoderConfig(engines=16)
+    assert not cfg.valid()
+    result = receive(noisy, cfg, trace=True)
+    periods = result.windows[0].periods
+    slots = result.logs[0].slots
+    order = dm.slot_order(cfg.window, cfg.passes_for(256), 256, 16)
+    assert len(order) == 2 * 6 * 16
+    for cycle, n, k, b, j0 in slots:
+        assert periods[n] <= cycle
+        if n + 1 < len(periods):
+            assert cycle < periods[n + 1]
+        assert order[cycle - periods[n]] == (k, j0)
+        assert b == n - cfg.window + 1 + k
+    last = len(periods) - 1
+    assert max(cycle - periods[last] for cycle, n, *_ in slots if n == last) >= len(order) - 16
+
+
+def test_line_gaps_hold_the_output():
+    mode = mm.mode_value(256, 3)
+    frames, sent = transmit(mode, payload_counts(mode, 20, 8))
+    bits, starts = line_bits(frames)
+    gap_word = int(starts[12]) // mm.HD_LINE_W + 3
+    result = receive(bits, gaps={gap_word: 500})
+    words, _, _ = result.words()
+    assert np.array_equal(words, sent_words(sent, result))
+    delay = dm.output_delay(dm.DecoderConfig().window, 256) + dm.OUTPUT_OFFSET
+    blocks = result.windows[0].blocks
+    held = [b for b in blocks if b.output_cycle is not None and b.output_cycle > b.cycle + delay]
+    assert held
+    for b, blk in enumerate(blocks):
+        if blk.output_cycle is not None:
+            assert blk.output_cycle == max(blk.cycle + delay - dm.OUTPUT_OFFSET,
+                                           blocks[b + 6].next_cycle) + dm.OUTPUT_OFFSET
+
+
+def test_mode_change_discards_the_drain_blocks():
+    old, new = mm.mode_value(256, 2), mm.mode_value(320, 3)
+    counts = [0, 0, 30, 49, 49, 20] + [0, 40, 40, 0, 0, 0] + [0] * 8
+    frames, sent = transmit(old, counts, drains=(5, new))
+    bits, _ = line_bits(frames)
+    result = receive(bits)
+    assert [w.end for w in result.windows] == ["mode", "stream"]
+    old_window = result.windows[0]
+    drains = [b for b in old_window.blocks if b.fields.drain]
+    assert len(drains) == 8
+    assert [b.discarded for b in drains] == [False] + [True] * 7
+    assert all(b.output_cycle is not None for b in old_window.blocks if not b.fields.drain)
+    assert result.windows[1].blocks[0].pred == "zero"
+    words, users, _ = result.words()
+    assert np.array_equal(words, sent_words(sent, result)) and not users.any()
+    assert len(words) == sum(counts[:12])
+
+    # with periods too short for the slots, the last old period ends where the next would start
+    noisy, _ = mm.add_errors(bits, 3e-3, np.random.default_rng(3))
+    result = receive(noisy, dm.DecoderConfig(engines=16), trace=True)
+    old_window, new_window = result.windows
+    assert old_window.stop == old_window.blocks[-1].next_cycle + dm.D_P
+    assert max(slot[0] for slot in result.logs[0].slots) == old_window.stop - 1
+    assert min(slot[0] for slot in result.logs[1].slots) >= new_window.periods[0]
+
+
+def test_flywheel_after_a_loss():
+    mode = mm.mode_value(256, 2)
+    frames, sent = transmit(mode, [0, 0] + [30] * 12 + [0] * 22)
+    bits, starts = line_bits(frames)
+    bad = mm.ALIGN_BITS ^ 1
+    for n in range(14, 19):
+        bits[starts[n]:starts[n] + mm.ALIGN_W] = bad
+    result = receive(bits)
+    assert result.counters["lof"] == 1 and result.counters["lof_frames"] is None
+    first, second = result.windows[0], result.windows[1]
+    assert first.end == "loss"
+    step = first.blocks[-1].next_cycle - first.blocks[-1].cycle
+    tail = first.periods[len(first.blocks) - 1:]
+    assert all(b - a == step for a, b in zip(tail, tail[1:])) and len(tail) == 7
+    assert all(b.output_cycle is not None for b in first.blocks)
+    assert second.blocks[0].cycle >= first.blocks[-1].output_cycle
+    assert second.blocks[0].pred == "none"
+    words, _, _ = result.words()
+    assert np.array_equal(words[:12 * 30], np.concatenate(sent[2:14]))
+
+
+def test_hundred_frames_m256_is_fast():
+    mode = mm.mode_value(256, 4)
+    frames, _ = transmit(mode, payload_counts(mode, 100, 88))
+    bits, _ = line_bits(frames)
+    noisy, _ = mm.add_errors(bits, 4e-3, np.random.default_rng(8))
+    start = time.time()
+    result = receive(noisy, capture=True)
+    model_time = time.time() - start
+    words = result.words()[0]
+    assert len(words) > 80 * 49
+    assert model_time < 20
+    assert_galois_agrees(result)
+
+
+# CHECKER SELF-TEST
+def write_dump(path, result, words, cycles, seed=5, engines=64, shift=0):
+    path.mkdir(parents=True, exist_ok=True)
+    with open(path / check_dec.LINE_FILE, "w") as fh:
+        for cycle, h in zip(cycles, mm.bits_to_hex(words)):
+            fh.write(f"{cycle} {h}\n")
+    out, users, owners = result.words()
+    with open(path / check_dec.CLIENT_FILE, "w") as fh:
+        for n, h in enumerate(mm.bits_to_hex(out) if len(out) else []):
+            fh.write(f"{owners[n][0].block.output_cycle + 30 + n % 40} {h} {users[n]}\n")
+    lines = [f"test=selftest", f"seed={seed}", f"engines={engines}",
+             f"snapshot_cycle={int(cycles[-1]) + 5000}"]
+    for name in check_dec.COUNTERS:
+        lines.append(f"cnt_{name}={result.counters[name] + (shift if name == 'uncorr' else 0)}")
+    lines += ["rx_active=24583", "rx_passes_active=275234", "releases=1"]
+    (path / check_dec.END_FILE).write_text("\n".join(lines) + "\n")
+
+
+def test_check_dec_on_its_own_dump(tmp_path, capsys):
+    mode = mm.mode_value(256, 3)
+    frames, _ = transmit(mode, payload_counts(mode, 24, 12))
+    bits, _ = line_bits(frames, offset=333)
+    noisy, _ = mm.add_errors(bits, 3e-3, np.random.default_rng(6))
+    words = mm.pack_line(noisy[:len(noisy) // mm.HD_LINE_W * mm.HD_LINE_W])
+    cycles = np.arange(len(words)) + 40
+    cycles[200:] += 17
+    result = dm.run(words, cycles)
+    assert result.counters["corr_ones"] > 0
+    write_dump(tmp_path / "good", result, words, cycles)
+    assert check_dec.main([str(tmp_path / "good")]) == 0
+    assert "CHECK PASSED" in capsys.readouterr().out
+
+    write_dump(tmp_path / "counter", result, words, cycles, shift=1)
+    assert check_dec.main([str(tmp_path / "counter")]) == 1
+    out = capsys.readouterr().out
+    assert "first mismatch: (seed 5, frame -, cycle" in out and "CNT_UNCORR" in out
+
+    write_dump(tmp_path / "word", result, words, cycles)
+    lines = (tmp_path / "word" / check_dec.CLIENT_FILE).read_text().splitlines()
+    cycle, text, user = lines[100].split()
+    lines[100] = f"{cycle} {text[:-1]}{int(text[-1], 16) ^ 4:x} {user}"
+    (tmp_path / "word" / check_dec.CLIENT_FILE).write_text("\n".join(lines) + "\n")
+    assert check_dec.main([str(tmp_path / "word")]) == 1
+    out = capsys.readouterr().out
+    owner = result.words()[2][100][0].block
+    assert f"first mismatch: (seed 5, frame mfi {owner.fields.mfi} " in out
+    assert f"cycle {cycle}, expected client word 100 " in out and "1 bits differ" in out
+
+    (tmp_path / "word" / check_dec.END_FILE).unlink()
+    assert check_dec.main([str(tmp_path / "word")]) == 1
+    assert "missing" in capsys.readouterr().out
