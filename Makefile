@@ -7,7 +7,7 @@ ENGINES ?= 16
 HD_F := rtl/msn_fec_hd.f
 HD_TOP := msn_fec_hd
 # Units built ahead of the decoder integration, linted on their own
-LINT_UNITS := msn_hd_engine msn_hd_window msn_hd_syndrome_store
+LINT_UNITS := msn_hd_engine msn_hd_engine_array msn_hd_window msn_hd_syndrome_store
 
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS)
 

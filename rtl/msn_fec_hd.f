@@ -2,6 +2,7 @@ rtl/msn_pkg.sv
 rtl/msn_gf_tables_pkg.sv
 rtl/msn_gf_pkg.sv
 rtl/msn_hd_engine_pkg.sv
+rtl/msn_hd_conflict_pkg.sv
 rtl/ram/msn_ram_1r1w.sv
 rtl/msn_regs.sv
 rtl/msn_perf_mon.sv
@@ -40,6 +41,11 @@ rtl/msn_hd_engine_locator.sv
 rtl/msn_hd_engine_roots.sv
 rtl/msn_hd_engine_position.sv
 rtl/msn_hd_engine.sv
+rtl/msn_hd_conflict_tally.sv
+rtl/msn_hd_conflict_record.sv
+rtl/msn_hd_conflict_pair.sv
+rtl/msn_hd_conflict_decide.sv
+rtl/msn_hd_engine_array.sv
 rtl/msn_hd_synd_pkg.sv
 rtl/msn_hd_synd_array.sv
 rtl/msn_hd_synd_ingest.sv
