@@ -9,11 +9,16 @@ failure does not fail the run.
 Features not built yet
 ----------------------
 
-* The HD decoder is not in the receive path. The engine, the window store
-  and the syndrome store exist with unit testbenches, but the scheduler, the
-  engine array, the conflict arbitration and the commit path are not built.
-  Blocks reach the egress as received, so errors on the line reach the client
-  and ``o_rx_tuser`` is never set.
+* The HD decoder is not in the receive path. The engine, the engine array
+  with the per-decode conflict arbitration, the window store and the
+  syndrome store exist with unit testbenches, and the reference model of the
+  whole decoder (``dv/model/msn_hd_decoder_model.py``) with its checker
+  ``check_dec.py`` is written, but the scheduler and the decoder wrapper are
+  not finished. Blocks reach the egress as received, so errors on the line
+  reach the client and ``o_rx_tuser`` is never set.
+* The decoder tests of 100 frames at three error rates per mode, the DR-1,
+  DR-2, DR-5 and DR-10 cases at the top level and the E = 64 runs are not in
+  ``dv/tests/tests.txt`` yet, because they need the decoder in the path.
 * The SD build (``msn_fec_sd``), its encoder and its decoder are not built.
 * The PRBS31 checker is not built. ``CNT_PRBS_ERR`` reads 0.
 * The ``LATENCY`` register reads 0, and ``CNT_CORR_ONES``, ``CNT_CORR_ZEROS``,
@@ -58,6 +63,16 @@ value or a default that no port can show.
 
 Weaknesses
 ----------
+
+* A top-level testbench build with a trial decoder in the path took more
+  than 20 minutes in Verilator at two jobs, most of it in the syndrome
+  store's index units. The syndrome store also does not finish Yosys
+  elaboration at full size (20 minutes at E = 16 without an end). Both must
+  come down before the decoder joins ``make test`` and ``make elab``.
+* The reset ``RX_PASSES`` (2, 2, 3, 3, 4) is above the configuration limit
+  at E = 16 for m = 256, so a build with 16 engines at full line rate cuts
+  every period short. The specification defines the cut, and the model
+  follows it, but such runs say little about correction strength.
 
 * The syndrome store keeps one pair entry per block slot. The oldest
   complete block's own pair is cleared when the next block starts to arrive,

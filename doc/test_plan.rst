@@ -78,6 +78,13 @@ Unit testbenches
      - exact correction of 0 to t errors for every m and t, t+1 and t+2
        errors against a behavioural Berlekamp-Massey reference, the parity
        bit, edge positions, the zero column, one issue per cycle
+   * - ``tb_msn_hd_engine_array``
+     - 16 engines with the real syndrome store, against a bit-level window
+       model in the testbench: random chains in all five m, pass and random
+       slot orders, the DR-2 row and column claim in neighbouring slots and
+       in the same-cycle read, the DR-1 repeat, the drop on more than two
+       recorded positions, the pair-1 discard, the zero half, flush; reports
+       the drop rate (DR-11)
 
 Top-level tests
 ---------------

@@ -48,12 +48,16 @@ Working in the HD build:
   boundaries, soft resets per direction, interrupts, and 64-bit counters read
   through a snapshot.
 - HD decoder units with their own testbenches, not yet connected: the
-  closed-form component decoder engine (t up to 4, 10 cycles), the window
-  store with banked flip planes and the output band (`doc/hd_window.rst`),
-  and the syndrome store with its crossing updates.
+  closed-form component decoder engine (t up to 4, 10 cycles), the engine
+  array with the per-decode conflict record and the 16-cycle commit bus, the
+  window store with banked flip planes and the output band
+  (`doc/hd_window.rst`), and the syndrome store with its crossing updates.
+- A slot-level reference model of the HD decoder (`dv/model`), checked
+  against galois on every decode, with a checker for line and client dumps
+  from the top-level testbench.
 
-Not built yet: the HD scheduler, engine array and commit path (the receive
-path passes blocks undecoded), the SD build, the PRBS31 checker and latency
+Not built yet: the HD scheduler and the decoder wrapper (the receive path
+passes blocks undecoded), the SD build, the PRBS31 checker and latency
 measurement. `doc/known_issues.rst` lists these and the open weaknesses.
 
 ## Running
@@ -68,6 +72,7 @@ galois and pytest.
 | `make lint` | Verilator `-Wall` and slang on the HD build |
 | `make test` | model self-tests (pytest), unit testbenches, top-level tests with the Python checkers |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
+| `make longrun` | 50,000 looped-back frames at m = 256 with the default tolerance, failing on any loss of frame (outside CI) |
 | `make mutants` | the planted-fault table `dv/mutants/mutants.tsv` against its tests |
 | `make synth`, `make pnr` | ASAP7 synthesis and layout in the OpenROAD flow (outside CI) |
 
@@ -81,6 +86,8 @@ Top-level tests build with `ENGINES=16`.
 | Payload count after a 500-cycle line stall | C <= C_max | every frame within C_max, 0 underruns after the stall | `make test` (`tx_stall`) |
 | Lock time from any offset and rotation | 3 frames | 1.03 frames (m = 512), 1.15 frames (m = 256, t = 4), worst over 4 rotations and 12 offsets | `make test` (`rx_lock_*`) |
 | Loss of frame | after 5 bad alignment words | on the fifth, not the fourth | `make test` (`rx_case_loss5`) |
+| No false loss of frame, `RX_CFG.TOL` = 6, m = 256 | none | 0 losses in 50,000 frames at a BER of 1e-4 and at 2e-2 | `make longrun` |
+| Decode drop rate of the conflict rule (DR-11), engine array unit test | reported | 0 of 7,116 decodes with positions in pass order, 27% in a random slot order that reissues recent slots | `make test` (`tb_msn_hd_engine_array`) |
 | HD engine latency | L_D <= 16 cycles issue to commit | engine 10 cycles | `make test` (`tb_msn_hd_engine`) |
 | Receive latency, fixed per mode | <= (W+1) T + 256 cycles | not met: decoder not in the path (`rx_latency` is a known issue) | `make test` (`rx_latency`) |
 | HD decoded output against the model, 100 frames at three error rates | bit for bit | not measured: decoder not built | |
