@@ -11,7 +11,11 @@ LINT_UNITS := msn_hd_engine msn_hd_engine_array msn_hd_window msn_hd_syndrome_st
 
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS)
 
-UNIT_TESTS := $(basename $(notdir $(wildcard dv/tb/unit/tb_*.sv)))
+SD_F := rtl/msn_fec_sd.f
+# Units of the SD build, ahead of its top level
+SD_UNITS := msn_sd_encoder
+SD_UNIT_TESTS := tb_msn_sd_encoder
+UNIT_TESTS := $(filter-out $(SD_UNIT_TESTS),$(basename $(notdir $(wildcard dv/tb/unit/tb_*.sv))))
 
 .PHONY: all lint elab test unit top longrun model mutants mutants-draw synth pnr clean
 
@@ -25,6 +29,10 @@ lint:
 	  verilator --lint-only -Wall rtl/msn_lint.vlt -f $(HD_F) --top-module $$unit || exit 1; \
 	  slang -q -f $(HD_F) --top $$unit || exit 1; \
 	done
+	for unit in $(SD_UNITS); do \
+	  verilator --lint-only -Wall rtl/msn_lint.vlt -f $(SD_F) --top-module $$unit || exit 1; \
+	  slang -q -f $(SD_F) --top $$unit || exit 1; \
+	done
 
 # ELABORATION CHECKS
 elab:
@@ -32,6 +40,11 @@ elab:
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/hd.log -p "read_slang -D SYNTHESIS -f $(HD_F) --top $(HD_TOP); \
 	  hierarchy -check -top $(HD_TOP); proc; flatten; opt_clean; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	for unit in $(SD_UNITS); do \
+	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$unit.log -p "read_slang -D SYNTHESIS -f $(SD_F) --top $$unit; \
+	    hierarchy -check -top $$unit; proc; flatten; opt_clean; check -assert; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" || exit 1; \
+	done
 
 # TESTS
 test: model unit top
@@ -39,7 +52,19 @@ test: model unit top
 model:
 	$(PYTHON) -m pytest -q dv/model
 
-unit: $(addprefix $(BUILD)/unit/,$(addsuffix /run.ok,$(UNIT_TESTS)))
+unit: $(addprefix $(BUILD)/unit/,$(addsuffix /run.ok,$(UNIT_TESTS) $(SD_UNIT_TESTS)))
+
+# SD units build from their own list, and the encoder reads beats that the model writes.
+$(BUILD)/unit/tb_msn_sd_encoder/run.ok: dv/tb/unit/tb_msn_sd_encoder.sv $(wildcard rtl/*.sv) $(SD_F) \
+    dv/model/msn_sd_model.py dv/model/msn_model.py
+	mkdir -p $(BUILD)/unit/tb_msn_sd_encoder
+	$(PYTHON) dv/model/msn_sd_model.py --out $(BUILD)/unit/tb_msn_sd_encoder/vectors
+	$(VERILATOR_SIM) -f $(SD_F) $< --top-module tb_msn_sd_encoder -Mdir $(BUILD)/unit/tb_msn_sd_encoder \
+	  > $(BUILD)/unit/tb_msn_sd_encoder/build.log
+	$(BUILD)/unit/tb_msn_sd_encoder/Vtb_msn_sd_encoder +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
+	  +vectors=$(BUILD)/unit/tb_msn_sd_encoder/vectors | tee $(BUILD)/unit/tb_msn_sd_encoder/run.log
+	grep -q "^TEST PASSED" $(BUILD)/unit/tb_msn_sd_encoder/run.log
+	touch $@
 
 $(BUILD)/unit/%/run.ok: dv/tb/unit/%.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F)
 	mkdir -p $(BUILD)/unit/$*

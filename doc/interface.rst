@@ -384,6 +384,85 @@ parity over the other 255. The 17 x 17 corner is the same whether computed
 from rows or columns. An SD block carries S = 55 payload slots and 545 stuff
 bits.
 
+SD encoder
+~~~~~~~~~~
+
+The SD encoder (``msn_sd_encoder``) sits between the frame builder and the
+transmit gearbox. It has the ports and handshake of the HD encoder, and a beat
+moves when its valid and ready are high in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 10 62
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_rst_n``, ``i_srst``
+     - in
+     - 1 each
+     - block reset (active low) and transmit soft reset (active high)
+   * - ``i_beat_valid``, ``o_beat_ready``
+     - in, out
+     - 1 each
+     - handshake of the beats from the builder
+   * - ``i_beat_data``
+     - in
+     - 2048
+     - header or eight block rows
+   * - ``i_beat``
+     - in
+     - 18
+     - sideband: ``header``, ``last``, ``chain_start``, ``mode``, ``row``
+   * - ``o_coded_valid``, ``i_coded_ready``
+     - out, in
+     - 1 each
+     - handshake of the coded beats to the gearbox
+   * - ``o_coded_data``, ``o_coded_beat``
+     - out
+     - 2048, 18
+     - coded beat and its sideband
+
+A frame is one header beat followed by 32 block beats. The header beat holds
+the 128 header bits in bits 0 to 127. Block beat b holds rows 8b to 8b+7 and
+has ``row`` = 8b. Row 8b+k sits in beat bits 256k to 256k+255, with column c at
+bit 256k+c. ``last`` is set on the beat of row 248 and on no other, and every
+block beat carries the SD mode. This is the HD beat at m = 256, so the builder
+and the gearbox use their m = 256 beat length for SD.
+
+We use eight rows per beat for that reason, and the rate leaves ample margin.
+The gearbox takes at most one beat per cycle, and an SD frame of 65,664 bits
+fills 102.6 words of the 640-bit line. Eight rows give 33 beats per frame, so
+at full line rate the encoder is busy in about a third of the cycles. Four rows
+(65 beats) would also fit, and two rows (129 beats) would not.
+
+The encoder reads only the information bits, columns 0 to 238 of rows 0 to 238.
+The other positions of a block beat can hold any value and the builder leaves
+them at 0. The coded beats are formed as follows:
+
+* Rows 0 to 238 keep their information bits and carry their 17 row parity bits
+  in columns 239 to 255.
+* The column parity rows 239 to 255 fill the rows of the last three beats that
+  hold no information. Row 239 is the last row of beat 29, which also carries
+  rows 232 to 238, and beats 30 and 31 carry rows 240 to 255.
+* Header beats and the sideband of every beat pass unchanged.
+
+Each beat taken leaves as one coded beat, in order, four cycles later when the
+output is not stalled. The encoder never stops its input on its own,
+because the column parity rows travel in beats that the builder sends anyway.
+``o_beat_ready`` is low only while the output holds a beat that the gearbox
+does not take, and then the whole pipeline waits. With ``i_coded_ready`` high
+the encoder takes a beat in every cycle.
+
+While ``i_rst_n`` is low or ``i_srst`` is high, ``o_beat_ready`` is low, and
+``o_coded_valid`` is low from the next cycle. The beats inside are dropped, so
+a block cut by the reset never leaves. After the release the input starts
+again with a header beat and the beat of row 0, and the beat offered in the
+first cycle is taken. A block beat whose ``row`` is not the next in its block,
+a header inside a block and a misplaced ``last`` are errors of the sender,
+caught by the encoder's assertions.
+
 Information bits
 ~~~~~~~~~~~~~~~~
 

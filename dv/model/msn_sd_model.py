@@ -1,0 +1,93 @@
+from __future__ import annotations
+
+import argparse
+from pathlib import Path
+
+import numpy as np
+
+import msn_model as mm
+
+# BEAT FORMAT
+BEAT_W = 2048
+ROWS_PER_BEAT = 8
+BEATS = mm.SD_N // ROWS_PER_BEAT
+SPLIT_ROW = mm.SD_K // ROWS_PER_BEAT * ROWS_PER_BEAT  # beat holding rows 238 and 239
+IN_FILE = "sd_enc_in.hex"
+OUT_FILE = "sd_enc_out.hex"
+
+
+def block_to_beats(block: np.ndarray) -> np.ndarray:
+    """Beat b holds rows 8b to 8b+7, row 8b+k at beat bits 256k to 256k+255."""
+    return np.ascontiguousarray(np.asarray(block, dtype=np.uint8).reshape(BEATS, BEAT_W))
+
+
+def beats_to_block(beats: np.ndarray) -> np.ndarray:
+    return np.asarray(beats, dtype=np.uint8).reshape(mm.SD_N, mm.SD_N)
+
+
+def info_positions() -> np.ndarray:
+    mask = np.zeros((mm.SD_N, mm.SD_N), dtype=bool)
+    mask[:mm.SD_K, :mm.SD_K] = True
+    return mask
+
+
+def builder_beats(info: np.ndarray, rng: np.random.Generator | None = None) -> np.ndarray:
+    """Block beats as the frame builder sends them. With rng, the parity positions hold noise."""
+    block = np.zeros((mm.SD_N, mm.SD_N), dtype=np.uint8)
+    if rng is not None:
+        block[:] = rng.integers(0, 2, block.shape, dtype=np.uint8)
+    block[:mm.SD_K, :mm.SD_K] = np.asarray(info, dtype=np.uint8).reshape(mm.SD_K, mm.SD_K)
+    return block_to_beats(block)
+
+
+# ENCODER
+def encode_beats(beats_in: np.ndarray) -> np.ndarray:
+    """Coded beats for the 32 block beats of one frame. Only the information positions are read."""
+    block_in = beats_to_block(beats_in)
+    info = block_in[:mm.SD_K, :mm.SD_K]
+    return block_to_beats(mm.sd_encode(info))
+
+
+# TEST VECTORS
+def vector_blocks(count: int, seed: int) -> list[tuple[np.ndarray, np.ndarray]]:
+    """Input and expected beats per block. Block 1 is all ones, block 3 has only its last
+    information bit set, and every odd block carries noise in the parity positions."""
+    rng = np.random.default_rng(seed)
+    blocks = []
+    for n in range(count):
+        if n == 1:
+            info = np.ones((mm.SD_K, mm.SD_K), dtype=np.uint8)
+        elif n == 3:
+            info = np.zeros((mm.SD_K, mm.SD_K), dtype=np.uint8)
+            info[-1, -1] = 1
+        else:
+            info = rng.integers(0, 2, (mm.SD_K, mm.SD_K), dtype=np.uint8)
+        beats_in = builder_beats(info, rng if n % 2 else None)
+        blocks.append((beats_in, encode_beats(beats_in)))
+    return blocks
+
+
+def write_vectors(out: Path, count: int, seed: int) -> None:
+    out.mkdir(parents=True, exist_ok=True)
+    blocks = vector_blocks(count, seed)
+    mm.write_line_file(out / IN_FILE, np.concatenate([b[0] for b in blocks]))
+    mm.write_line_file(out / OUT_FILE, np.concatenate([b[1] for b in blocks]))
+
+
+def read_vectors(out: Path) -> tuple[np.ndarray, np.ndarray]:
+    beats_in = mm.hex_to_bits(mm.read_hex_lines(out / IN_FILE), BEAT_W)
+    beats_out = mm.hex_to_bits(mm.read_hex_lines(out / OUT_FILE), BEAT_W)
+    return beats_in, beats_out
+
+
+def main() -> None:
+    ap = argparse.ArgumentParser(description="Write SD encoder beats and their expected coding.")
+    ap.add_argument("--out", type=Path, required=True, help="folder for the two beat files")
+    ap.add_argument("--blocks", type=int, default=12)
+    ap.add_argument("--seed", type=int, default=1)
+    args = ap.parse_args()
+    write_vectors(args.out, args.blocks, args.seed)
+
+
+if __name__ == "__main__":
+    main()
