@@ -177,3 +177,17 @@ names the unit that will carry the test.
        new mode has been sent, shown in ``STATUS.TX_COMMIT_PENDING``.
      - ``tx_backpressure`` (commit during a drain, checked by
        ``check_tx.py``) and the frame builder unit test.
+   * - R3-1
+     - A t change at one m with fewer than two drain headers decoded: the
+       alignment holds, every new-mode header is a header error and the
+       receiver stays in the old mode for good.
+     - serious
+     - One decoded drain header and a decoded first header of its
+       ``next_mode`` with ``chain_start`` make a normal switch. Otherwise two
+       decoded headers of adjacent frames with the same new mode switch at
+       the second, which is not paired with its predecessor. Old blocks still
+       in the window are discarded like drain blocks.
+     - ``tb_msn_rx_deframer`` (one drain header left at each drain value, with
+       the first new header decoded or lost, none left, one lost, and a
+       far-end restart into another t). Top level: ``rx_mode_lost_countdown``,
+       not written yet.

@@ -598,6 +598,34 @@ that differs from the frame length in use, is a header error, and the frame
 is handled as one whose header did not decode. After a loss the receive mode
 is unknown until a header decodes.
 
+Header errors can hide the countdown. One lost drain header changes nothing,
+because two of the others still agree. When fewer than two drain headers
+decode and m changes, the next alignment word is not where the old length puts
+it, so the aligner loses sync and the mode comes from the first header after
+the relock. When m stays the same the alignment holds, and the receiver takes
+the new mode by one of two rules:
+
+* When exactly one drain header decoded, the frame after its drain 1 is the
+  first of the new mode if its own header decodes with that ``next_mode``,
+  with ``chain_start`` and with the predicted index. The switch is then the
+  same as a normal one.
+* Otherwise the receiver waits for two decoded headers of adjacent frames
+  (indices one apart, no loss between) that carry the same valid HD mode with
+  the m in use, other than the receive mode. The second of them is the first
+  frame of the new mode. Its index and ``chain_start`` come from its own
+  header, it never pairs with the frame before it, and it counts neither as a
+  header error nor in ``CNT_LOM``.
+
+Both rules set ``IRQ_STATUS.RX_MODE_CHANGE`` and ``STATUS.RX_MODE`` as a normal
+switch does. The deframer gives the first frame of the new mode its new mode on
+every beat, as in a normal switch, and the decoder treats the blocks of the old
+mode still in its window as drain blocks: they are discarded without output.
+The frames from the end of the countdown up to that frame count as header
+errors and carry the predicted mode, index and chain, so a new-mode block that
+has left the window before the switch is output as a block of the old mode.
+The second rule also recovers from a far-end restart into another t at the
+same m.
+
 Receive alignment
 -----------------
 

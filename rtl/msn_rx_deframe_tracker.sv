@@ -64,6 +64,14 @@ module msn_rx_deframe_tracker
   logic drain_confirmed_nxt;
   logic switch_r;  // the next frame is the first of drain_mode_r
   logic switch_nxt;
+  logic announce_r;  // an unconfirmed countdown ended, drain_mode_r may start with the next frame
+  logic announce_nxt;
+  logic recover_valid_r;  // the last header decoded with a mode other than the receive mode
+  logic recover_valid_nxt;
+  mode_t recover_mode_r;
+  mode_t recover_mode_nxt;
+  logic [MFI_W-1:0] recover_mfi_r;  // its index for the next frame
+  logic [MFI_W-1:0] recover_mfi_nxt;
 
   // DECISION
   logic lost;
@@ -73,6 +81,9 @@ module msn_rx_deframe_tracker
   mode_t expected_mode;
   logic decoded;
   logic accepted;
+  logic switch_take;
+  logic recover_take;
+  logic taken;
   logic [DRAIN_W-1:0] drain_value;
 
   logic info_valid_nxt;
@@ -101,6 +112,10 @@ module msn_rx_deframe_tracker
     drain_mode_nxt = drain_mode_r;
     drain_confirmed_nxt = drain_confirmed_r;
     switch_nxt = switch_r;
+    announce_nxt = announce_r;
+    recover_valid_nxt = recover_valid_r;
+    recover_mode_nxt = recover_mode_r;
+    recover_mfi_nxt = recover_mfi_r;
 
     info_valid_nxt = 1'b0;
     info_emit_nxt = 1'b0;
@@ -124,20 +139,29 @@ module msn_rx_deframe_tracker
         (i_hdr_fields.mode.m_sel == pend_m_sel_r);
     accepted = decoded && (!mode_valid_r || (i_hdr_fields.mode == expected_mode));
 
+    // A new mode without a confirmed countdown is taken on a second decoded header that agrees.
+    switch_take = !accepted && announce_r && decoded && (i_hdr_fields.mode == drain_mode_r) &&
+        i_hdr_fields.chain_start && (i_hdr_fields.mfi == expected_mfi);
+    recover_take = !accepted && !switch_take && recover_valid_r && decoded &&
+        (i_hdr_fields.mode == recover_mode_r) && (i_hdr_fields.mfi == recover_mfi_r);
+    taken = accepted || switch_take || recover_take;
+
     // Decision for the frame whose header left the decoder.
     if (decide) begin
       pend_valid_nxt = 1'b0;
       info_valid_nxt = 1'b1;
+      announce_nxt = 1'b0;
+      recover_valid_nxt = 1'b0;
       if (in_sync) begin
-        hdr_err_nxt = !accepted;
-        info_hdr_err_nxt = !accepted;
-        if (mode_valid_r || accepted) begin
+        hdr_err_nxt = !taken;
+        info_hdr_err_nxt = !taken;
+        if (mode_valid_r || taken) begin
           info_emit_nxt = 1'b1;
-          if (accepted) begin
+          if (taken) begin
             info_mode_nxt = i_hdr_fields.mode;
             info_chain_start_nxt = i_hdr_fields.chain_start;
             candidate_valid_nxt = 1'b0;
-            if (!mode_valid_r) begin
+            if (!mode_valid_r || recover_take) begin
               info_mfi_nxt = i_hdr_fields.mfi;
             end else if (i_hdr_fields.mfi == expected_mfi) begin
               info_mfi_nxt = expected_mfi;
@@ -155,16 +179,17 @@ module msn_rx_deframe_tracker
               end
             end
 
-            if (switch_r) begin
+            // A recovery starts the countdown state afresh from its own header.
+            if (switch_r || switch_take) begin
               drain_value = '0;
-            end else if (drain_confirmed_r) begin
+            end else if (drain_confirmed_r && !recover_take) begin
               drain_value = drain_count_r;
             end else if (i_hdr_fields.drain != '0) begin
               drain_value = i_hdr_fields.drain;
               drain_mode_nxt = i_hdr_fields.next_mode;
-              drain_confirmed_nxt = (drain_count_r != '0) && (i_hdr_fields.drain == drain_count_r)
-                  && (i_hdr_fields.next_mode == drain_mode_r) && mode_valid(
-                  i_hdr_fields.next_mode) && (i_hdr_fields.next_mode.code == CODE_HD);
+              drain_confirmed_nxt = !recover_take && (drain_count_r != '0) &&
+                  (i_hdr_fields.drain == drain_count_r) && (i_hdr_fields.next_mode == drain_mode_r)
+                  && mode_valid(i_hdr_fields.next_mode) && (i_hdr_fields.next_mode.code == CODE_HD);
             end
           end else begin
             info_mode_nxt = expected_mode;
@@ -173,12 +198,17 @@ module msn_rx_deframe_tracker
             info_linked_nxt = !switch_r;
             candidate_mfi_nxt = candidate_mfi_r + MFI_W'(1);
             drain_value = switch_r ? '0 : drain_count_r;
+            if (decoded) begin
+              recover_valid_nxt = 1'b1;
+              recover_mode_nxt  = i_hdr_fields.mode;
+              recover_mfi_nxt   = i_hdr_fields.mfi + MFI_W'(1);
+            end
           end
 
           mode_valid_nxt = 1'b1;
           mode_nxt = info_mode_nxt;
           mfi_nxt = info_mfi_nxt;
-          if (switch_r) begin
+          if (switch_r || switch_take || recover_take) begin
             mode_change_nxt = 1'b1;
             switch_nxt = 1'b0;
           end
@@ -189,6 +219,8 @@ module msn_rx_deframe_tracker
             if (drain_confirmed_nxt) begin
               switch_nxt = 1'b1;
               len_update_nxt = 1'b1;
+            end else begin
+              announce_nxt = 1'b1;
             end
             drain_confirmed_nxt = 1'b0;
           end else if (drain_value == '0) begin
@@ -214,6 +246,8 @@ module msn_rx_deframe_tracker
       drain_count_nxt = '0;
       drain_confirmed_nxt = 1'b0;
       switch_nxt = 1'b0;
+      announce_nxt = 1'b0;
+      recover_valid_nxt = 1'b0;
     end
   end
 
@@ -232,6 +266,10 @@ module msn_rx_deframe_tracker
       drain_mode_r      <= MODE_RESET;
       drain_confirmed_r <= 1'b0;
       switch_r          <= 1'b0;
+      announce_r        <= 1'b0;
+      recover_valid_r   <= 1'b0;
+      recover_mode_r    <= MODE_RESET;
+      recover_mfi_r     <= '0;
       o_info_valid      <= 1'b0;
       o_info_emit       <= 1'b0;
       o_info_tag        <= 1'b0;
@@ -253,6 +291,10 @@ module msn_rx_deframe_tracker
       drain_mode_r      <= drain_mode_nxt;
       drain_confirmed_r <= drain_confirmed_nxt;
       switch_r          <= switch_nxt;
+      announce_r        <= announce_nxt;
+      recover_valid_r   <= recover_valid_nxt;
+      recover_mode_r    <= recover_mode_nxt;
+      recover_mfi_r     <= recover_mfi_nxt;
       if (info_valid_nxt) begin
         o_info_valid <= 1'b1;
         o_info_emit  <= info_emit_nxt;
@@ -296,6 +338,13 @@ module msn_rx_deframe_tracker
                    switch_r |-> mode_valid_r && mode_valid(
       drain_mode_r
   ));
+
+  a_recover_other_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+                   recover_valid_r |-> mode_valid_r && recover_mode_r != mode_r);
+
+  a_one_way_to_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) announce_r |-> !switch_r);
 
   a_length_with_switch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) o_len_update |-> switch_r);

@@ -566,6 +566,129 @@ module tb_msn_rx_deframer;
     add_drain(make_mode(M_448, T_3), make_mode(M_320, T_3), 8'd3, 0, 100);
   endtask
 
+  // A t change at one m whose countdown headers were mostly lost. Bit d of drain_errors corrupts
+  // the header of drain d and bit i of new_errors that of new frame i. New frame taken_at is the
+  // first the receiver shows in the new mode, and the frames before it keep the old mode. Two
+  // agreeing countdown headers make it a normal switch, with its length update.
+  task automatic add_lost_countdown(mode_t from, mode_t to, int drain_errors, int new_errors,
+                                    int taken_at, bit agreeing, int percent);
+    frame_t frame;
+    logic [MFI_W-1:0] mfi;
+    string name;
+    mfi = MFI_W'($urandom);
+    add_junk_to_offset($urandom_range(LINE_W - 1), 1);
+    for (int i = 0; i < 3; i++) begin
+      add_frame(make_frame(from.m_sel, from, mfi, 1'b0, i != 0));
+      mfi++;
+    end
+    for (int drain = DRAIN_FRAMES; drain >= 1; drain--) begin
+      frame = make_frame(from.m_sel, from, mfi, 1'b0, 1'b1);
+      frame.fields.drain = DRAIN_W'(drain);
+      frame.fields.next_mode = to;
+      if (drain_errors[drain]) begin
+        frame.hdr_errors = 4;
+        frame.hdr_err = 1;
+      end
+      add_frame(frame);
+      mfi++;
+    end
+    for (int i = 0; i < taken_at + 3; i++) begin
+      frame = make_frame(to.m_sel, to, mfi, i == 0, i > taken_at);
+      if (new_errors[i]) frame.hdr_errors = 4;
+      if (i < taken_at) begin
+        frame.mode = from;
+        frame.chain_start = 1'b0;
+        frame.linked = 1'b1;
+      end
+      frame.hdr_err = new_errors[i] || (i < taken_at);
+      add_frame(frame);
+      mfi++;
+    end
+    add_loss();
+    add_junk(LINE_W);
+    expect_switch_q.push_back(to);
+    if (agreeing) expect_len_q.push_back(to.m_sel);
+    name = $sformatf("lost countdown m=%0d t=%0d to t=%0d, drain errors %b, new errors %b",
+                     mode_m(from.m_sel), mode_t_value(from.t_sel), mode_t_value(to.t_sel),
+                     drain_errors[DRAIN_FRAMES:1], new_errors[3:0]);
+    run_stream(name, percent);
+  endtask
+
+  function automatic mode_t other_t(mode_t mode);
+    mode_t other;
+    other = mode;
+    other.t_sel = t_sel_e'((int'(mode.t_sel) + 1 + $urandom_range(1)) % 3);
+    return other;
+  endfunction
+
+  task automatic test_lost_countdown();
+    mode_t from;
+    int all_drain;
+    all_drain = ((1 << DRAIN_FRAMES) - 1) << 1;
+
+    // One countdown header left, for each drain value.
+    for (int kept = 1; kept <= DRAIN_FRAMES; kept++) begin
+      from = make_mode(m_sel_e'($urandom_range(NUM_M - 1)), random_t());
+      // The first new header confirms it.
+      add_lost_countdown(from, other_t(from), all_drain & ~(1 << kept), 0, 0, 0, 100);
+      // The first new header is lost as well, so the next two decoded headers decide.
+      add_lost_countdown(from, other_t(from), all_drain & ~(1 << kept), 'b1, 2, 0, 85);
+    end
+
+    // No countdown header left.
+    for (int m_index = 0; m_index < NUM_M; m_index++) begin
+      from = make_mode(m_sel_e'(m_index), random_t());
+      add_lost_countdown(from, other_t(from), all_drain, 0, 1, 0, 100);
+      add_lost_countdown(from, other_t(from), all_drain, 'b010, 3, 0, 90);
+    end
+
+    // One lost countdown header leaves two that agree, so the switch is the normal one.
+    from = make_mode(M_320, T_4);
+    add_lost_countdown(from, other_t(from), 1 << $urandom_range(1, DRAIN_FRAMES), 0, 0, 1, 100);
+  endtask
+
+  // A far-end restart into another t at the same m, and new-mode headers that are not adjacent.
+  task automatic test_mode_without_countdown();
+    mode_t  from;
+    mode_t  to;
+    frame_t frame;
+    from = make_mode(M_384, T_2);
+    to   = make_mode(M_384, T_4);
+    add_junk_to_offset(17, 1);
+    for (int i = 0; i < 4; i++) begin
+      add_frame(make_frame(from.m_sel, from, MFI_W'(70 + i), 1'b0, i != 0));
+    end
+    frame = make_frame(to.m_sel, to, MFI_W'(5), 1'b1, 1'b1);
+    frame.mode = from;
+    frame.mfi = MFI_W'(74);
+    frame.chain_start = 1'b0;
+    frame.hdr_err = 1;
+    add_frame(frame);
+    frame = make_frame(to.m_sel, to, MFI_W'(6), 1'b0, 1'b0);
+    add_frame(frame);
+    for (int i = 0; i < 2; i++) begin
+      add_frame(make_frame(to.m_sel, to, MFI_W'(7 + i), 1'b0, 1'b1));
+    end
+    add_loss();
+    add_junk(LINE_W);
+    expect_switch_q.push_back(to);
+    run_stream("restart into another t", 100);
+
+    add_junk_to_offset(900, 1);
+    for (int i = 0; i < 9; i++) begin
+      frame = make_frame(from.m_sel, from, MFI_W'(i), 1'b0, i != 0);
+      if (i % 2 == 1 && i < 7) begin
+        frame.fields.mode = to;
+        frame.fields.next_mode = to;
+        frame.hdr_err = 1;
+      end
+      add_frame(frame);
+    end
+    add_loss();
+    add_junk(LINE_W);
+    run_stream("new mode in alternate headers", 100);
+  endtask
+
   task automatic test_late_loss();
     mode_t mode;
     frame_t frame;
@@ -706,6 +829,8 @@ module tb_msn_rx_deframer;
     test_lom();
     test_mode_without_drain();
     test_drain();
+    test_lost_countdown();
+    test_mode_without_countdown();
     test_late_loss();
     test_soft_reset();
 
