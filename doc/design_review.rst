@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults that they could show. A second reading of the plan found five more
-cases (R2 rows). The table keeps each failing case, its severity, the fix now
+cases (R2 rows), and specifying the receive mode change found one more
+(R3-1). The table keeps each failing case, its severity, the fix now
 in the specification and the test or run that covers it. "Not built yet"
 names the unit that will carry the test.
 
