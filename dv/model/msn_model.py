@@ -39,6 +39,7 @@ PRBS_LEN, PRBS_TAP = 31, 28
 
 RX_TOL_DEFAULT = 6
 RX_WINDOW_DEFAULT = 7
+RX_WINDOW_MIN = 5
 RX_WINDOW_MAX = 8
 LOSS_BAD_WORDS = 5
 
@@ -718,6 +719,7 @@ class RxFrame:
     frame_bits: int
     header_error: bool = False
     new_pairing: bool = False
+    mode_run: int = 0  # mode switches before this frame
     count: int = 0
     words: np.ndarray | None = None
     overhead: Overhead | None = None
@@ -757,9 +759,10 @@ class Receiver:
     """Receive path at transaction level: aligner, header tracking and payload extraction.
 
     Frames whose delivery the specification leaves open are marked 'uncertain', frames
-    that need the HD decoder (nonzero syndromes) 'garbage', and a frame cut off by the end
-    of the stream 'incomplete'. The bip_err counter is None when a comparison needs the HD
-    decoder.
+    that need the HD decoder (nonzero syndromes) 'garbage', old-mode blocks that a switch
+    without an agreed countdown finds in the smallest window 'discarded', and a frame cut
+    off by the end of the stream 'incomplete'. The bip_err counter is None when a comparison
+    needs the HD decoder.
     """
 
     def __init__(self, tol: int = RX_TOL_DEFAULT) -> None:
@@ -833,6 +836,27 @@ class Receiver:
         return ""
 
     @staticmethod
+    def _single_drain_switch(decoded: Fields, predicted: Fields, next_mode: int,
+                             in_use: int) -> bool:
+        # With one decoded drain header, the first new header must confirm the switch itself.
+        if decoded.mode != next_mode or not mode_valid(next_mode):
+            return False
+        md = mode_info(next_mode)
+        return (not md.is_sd and md.frame_bits == in_use and decoded.mode != predicted.mode
+                and decoded.chain_start == 1 and decoded.mfi == predicted.mfi)
+
+    @staticmethod
+    def _discard_old_blocks(before: list[RxFrame], mode_run: int) -> None:
+        # Every W discards the last RX_WINDOW_MIN old blocks, and a larger W up to
+        # RX_WINDOW_MAX, so only the nearest ones are known to be discarded.
+        old = [f for f in before if f.fields is not None and f.mode_run == mode_run]
+        for k, f in enumerate(reversed(old[-RX_WINDOW_MAX:]), start=1):
+            if k <= RX_WINDOW_MIN:
+                f.status, f.reason = "discarded", "old-mode block in the window at a switch"
+            elif f.status == "delivered" and f.count:
+                f.status, f.reason = "uncertain", "output at a switch depends on the window size"
+
+    @staticmethod
     def _compare_bip(before: RxFrame | None, fr: RxFrame, res: RxResult) -> None:
         if before is None or before.header_error or fr.header_error or before.fields.drain:
             return
@@ -853,6 +877,8 @@ class Receiver:
         switch = None
         drain_seen = []
         jump = None
+        other = None  # (frame number, fields) of a decoded header that carries another mode
+        run_start = len(res.frames)
         while position + ALIGN_W <= total:
             e = align_errors(d, position)
             if not first:
@@ -863,20 +889,34 @@ class Receiver:
                 res.events.append(("loss", position))
                 if position + length <= total:
                     res.frames.append(RxFrame(position, rot, e, bad, False, -1, None, None,
-                                              length, status="uncertain", reason="loss"))
+                                              length, status="uncertain", reason="loss",
+                                              mode_run=res.counters["mode_change"]))
                 return position
             if position + HDR_W > total:
                 break
             hdr = header_decode(d[position:position + HDR_W])
-            fr = RxFrame(position, rot, e, bad, hdr.ok, hdr.corrected, None, hdr.fields, length)
+            fr = RxFrame(position, rot, e, bad, hdr.ok, hdr.corrected, None, hdr.fields, length,
+                         mode_run=res.counters["mode_change"])
             number = len(res.frames)
 
             # HEADER TRACKING
             predicted = self._predict(prev, switch)
             in_use = length if predicted is None else mode_info(predicted.mode).frame_bits
             decoded = hdr.fields
+            if (hdr.ok and switch is None and prev is not None and prev.drain == 1
+                    and len(drain_seen) == 1
+                    and self._single_drain_switch(decoded, predicted, drain_seen[0][2], in_use)):
+                switch = drain_seen[0][2]
+                predicted = self._predict(prev, switch)
+                res.events.append(("mode_one_drain", position, switch))
             problem = self._header_problem(decoded, predicted, in_use) if hdr.ok else "no decode"
-            if problem:
+            adjacent = False
+            if problem == "mode differs from the receive mode":
+                adjacent = (other is not None and other[0] == number - 1
+                            and other[1].mode == decoded.mode
+                            and decoded.mfi == (other[1].mfi + 1) % MFI_MOD)
+                other = None if adjacent else (number, decoded)
+            if problem and not adjacent:
                 decoded = None
                 fr.header_error = True
                 res.counters["hdr_err"] += 1
@@ -884,7 +924,12 @@ class Receiver:
                 fields = predicted
             else:
                 fields = decoded
-                if predicted is not None and decoded.mfi != predicted.mfi:
+                if adjacent:
+                    # its own index and chain_start stand, and it never pairs with the frame before
+                    fr.new_pairing = True
+                    jump = None
+                    res.events.append(("mode_adjacent", position, decoded.mode))
+                elif predicted is not None and decoded.mfi != predicted.mfi:
                     res.counters["lom"] += 1
                     res.events.append(("lom", position, decoded.mfi, predicted.mfi))
                     if jump is not None and decoded.mfi == (jump[1] + number - jump[0]) % MFI_MOD:
@@ -915,12 +960,16 @@ class Receiver:
                 position += length
                 continue
             if fields.mode != rx_mode:
+                if adjacent:
+                    self._discard_old_blocks(res.frames[run_start:], res.counters["mode_change"])
                 res.counters["mode_change"] += 1
                 res.events.append(("mode_change", position, rx_mode, fields.mode))
                 rx_mode = fields.mode
                 switch = None
                 drain_seen = []
+                other = None
                 length = mode_info(rx_mode).frame_bits
+            fr.mode_run = res.counters["mode_change"]
             fr.frame_bits = length
             if position + length > total:
                 fr.status, fr.reason = "incomplete", "frame runs past the end of the stream"
@@ -960,11 +1009,11 @@ class Receiver:
     def _mark_windows(self, res: RxResult, total: int) -> None:
         frames = res.frames
         for n, f in enumerate(frames):
-            if f.status != "garbage":
+            if f.status != "garbage" and not (f.status == "discarded" and f.clean is False):
                 continue
             for g in frames[max(0, n - RX_WINDOW_MAX):n + RX_WINDOW_MAX + 1]:
                 near = abs(f.position - g.position) <= (RX_WINDOW_MAX + 1) * g.frame_bits
-                if g.status == "delivered" and near:
+                if g.status == "delivered" and near and g.mode_run == f.mode_run:
                     g.status, g.reason = "uncertain", "window shared with a corrupt block"
         for f in frames:
             if f.status == "delivered" and f.position + (RX_WINDOW_MAX + 2) * f.frame_bits > total:

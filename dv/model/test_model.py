@@ -15,6 +15,8 @@ import pytest
 import check_rx
 import check_tx
 import gen_cases
+import gen_mode_cases
+import msn_hd_decoder_model as dm
 import msn_model as mm
 
 HERE = Path(__file__).resolve().parent
@@ -462,6 +464,230 @@ def test_decoded_header_with_a_wrong_mode_is_a_header_error():
     res = mm.receive(stream)
     assert res.counters["hdr_err"] == 1
     assert res.frames[0].fields is None and res.frames[1].fields.mfi == 2
+
+
+# MODE CHANGE WITHOUT AN AGREED COUNTDOWN
+LOST = (64, 65, 66, 67)  # four errors, so the header does not decode
+
+
+def change_stream(old, new, before, after, lost=(), restart=False, seed=3):
+    """Frames of old, a drain to new (or a far-end restart into it) and frames of new.
+
+    lost holds frame numbers whose headers get four errors. Returns the stream, the words
+    of every frame, the frame start bits and the number of the first new frame.
+    """
+    tx = mm.Transmitter()
+    plan = [(old, c, 0) for c in before]
+    if not restart:
+        plan += [(old, 0, d) for d in range(mm.DRAIN_FRAMES, 0, -1)]
+    first_new = len(plan)
+    plan += [(new, c, 0) for c in after]
+    bits, sent, n = [], [], 0
+    for i, (mode, count, drain) in enumerate(plan):
+        if restart and i == first_new:
+            tx.reset()
+        words = mm.client_words(n, count, seed)
+        n += count
+        sent.append(words)
+        fr = tx.frame(mode, count, words, drain=drain, next_mode=new if drain else None)
+        bits.append(fr.bits)
+    starts = np.concatenate([[0], np.cumsum([len(b) for b in bits])[:-1]])
+    stream = np.concatenate(bits)
+    for i in lost:
+        stream[[starts[i] + b for b in LOST]] ^= 1
+    return stream, sent, starts, first_new
+
+
+def words_of(sent, frames):
+    return np.concatenate([sent[i] for i in frames if len(sent[i])])
+
+
+def frame_at(res, start):
+    return next(f for f in res.frames if f.position == start)
+
+
+def fields_of(f, mfi, mode, chain_start=0, drain=0):
+    return (f.mfi, f.mode, f.chain_start, f.drain, f.next) == (mfi, mode, chain_start, drain, mode)
+
+
+OLD_T2, NEW_T4 = mm.mode_value(320, 2), mm.mode_value(320, 4)
+BEFORE = [0, 0, 40, 41, 0]
+AFTER = [60, 61, 62, 63, 0, 0] + [0] * 10
+FIRST_NEW = len(BEFORE) + mm.DRAIN_FRAMES
+DRAINS = dict(zip(range(mm.DRAIN_FRAMES, 0, -1), range(len(BEFORE), FIRST_NEW)))
+
+
+@pytest.mark.parametrize("left", range(mm.DRAIN_FRAMES, 0, -1))
+def test_one_drain_header_and_the_first_new_header_switch(left):
+    lost = [i for d, i in DRAINS.items() if d != left]
+    stream, sent, starts, first = change_stream(OLD_T2, NEW_T4, BEFORE, AFTER, lost)
+    res = mm.receive(stream)
+    assert res.counters["hdr_err"] == 7 and res.counters["lom"] == 0
+    assert res.counters["mode_change"] == 1 and res.counters["lof"] == 0
+    assert ("mode_one_drain", starts[first], NEW_T4) in res.events
+    switch = frame_at(res, starts[first])
+    assert fields_of(switch.fields, first, NEW_T4, 1, 0) and not switch.header_error
+    # frames ahead of the decoded drain header are predicted as normal frames
+    drains = [frame_at(res, starts[i]).fields.drain for i in DRAINS.values()]
+    assert drains == [d if d <= left else 0 for d in DRAINS]
+    expected, gaps = res.expected()
+    assert not gaps and np.array_equal(expected, words_of(sent, range(len(sent))))
+
+
+@pytest.mark.parametrize("left", (8, 3, 1))
+def test_one_drain_header_and_a_lost_first_new_header(left):
+    lost = [i for d, i in DRAINS.items() if d != left]
+    stream, sent, starts, first = change_stream(OLD_T2, NEW_T4, BEFORE, AFTER, lost + [FIRST_NEW])
+    res = mm.receive(stream)
+    # 7 drain headers, the lost new header and the first of the adjacent pair
+    assert res.counters["hdr_err"] == 9 and res.counters["lom"] == 0
+    assert res.counters["mode_change"] == 1
+    assert ("mode_adjacent", starts[first + 2], NEW_T4) in res.events
+    assert not any(e[0] == "mode_one_drain" for e in res.events)
+    for i in (first, first + 1):
+        f = frame_at(res, starts[i])
+        assert f.header_error and f.fields.mode == OLD_T2 and f.fields.mfi == i
+        assert f.fields.chain_start == 0 and f.status == "discarded"
+    switch = frame_at(res, starts[first + 2])
+    assert fields_of(switch.fields, first + 2, NEW_T4, 0, 0)
+    assert switch.new_pairing and not switch.header_error and switch.status == "delivered"
+    assert fields_of(frame_at(res, starts[first + 3]).fields, first + 3, NEW_T4)
+    expected, gaps = res.expected()
+    kept = [i for i in range(len(sent)) if i not in (first, first + 1)]
+    assert not gaps and np.array_equal(expected, words_of(sent, kept))
+
+
+@pytest.mark.parametrize("chain_start,mfi_step,switch_at", [(0, 0, 1), (1, 5, 2)])
+def test_single_drain_switch_needs_chain_start_and_the_index(chain_start, mfi_step, switch_at):
+    lost = [i for d, i in DRAINS.items() if d != 4]
+    stream, sent, starts, first = change_stream(OLD_T2, NEW_T4, BEFORE, AFTER, lost)
+    header = mm.Fields(first + mfi_step, NEW_T4, chain_start)
+    stream[starts[first]:starts[first] + mm.HDR_W] = mm.header_encode(header)
+    res = mm.receive(stream)
+    assert not any(e[0] == "mode_one_drain" for e in res.events)
+    assert ("mode_adjacent", starts[first + switch_at], NEW_T4) in res.events
+    assert res.counters["hdr_err"] == 7 + switch_at and res.counters["lom"] == 0
+    assert frame_at(res, starts[first]).header_error
+
+
+def test_no_drain_header_left():
+    drains = list(DRAINS.values())
+    stream, sent, starts, first = change_stream(OLD_T2, NEW_T4, BEFORE, AFTER, drains)
+    res = mm.receive(stream)
+    assert res.counters["hdr_err"] == 9 and res.counters["lom"] == 0
+    assert res.counters["mode_change"] == 1
+    assert ("mode_adjacent", starts[first + 1], NEW_T4) in res.events
+    # the drain frames carry the old mode on as normal frames
+    old = [frame_at(res, starts[i]).fields for i in drains + [first]]
+    assert all(f.mode == OLD_T2 and f.drain == 0 and f.chain_start == 0 for f in old)
+    assert [f.mfi for f in old] == list(range(len(BEFORE), first + 1))
+    statuses = [frame_at(res, starts[i]).status for i in range(first - 4, first + 2)]
+    assert statuses == ["discarded"] * 5 + ["delivered"]
+    switch = frame_at(res, starts[first + 1])
+    assert fields_of(switch.fields, first + 1, NEW_T4) and switch.new_pairing
+    expected, gaps = res.expected()
+    kept = [i for i in range(len(sent)) if i != first]
+    assert not gaps and np.array_equal(expected, words_of(sent, kept))
+
+
+def test_one_lost_drain_header_keeps_a_normal_switch():
+    for lost in (len(BEFORE), len(BEFORE) + 4, FIRST_NEW - 1):
+        stream, sent, starts, first = change_stream(OLD_T2, NEW_T4, BEFORE, AFTER, [lost])
+        res = mm.receive(stream)
+        assert res.counters["hdr_err"] == 1 and res.counters["mode_change"] == 1
+        assert not any(e[0] in ("mode_one_drain", "mode_adjacent") for e in res.events)
+        assert fields_of(frame_at(res, starts[first]).fields, first, NEW_T4, 1, 0)
+        expected, gaps = res.expected()
+        assert not gaps and np.array_equal(expected, words_of(sent, range(len(sent))))
+
+
+def test_far_end_restart_into_another_t():
+    before = [0, 0] + [40] * 12
+    stream, sent, starts, first = change_stream(OLD_T2, NEW_T4, before, AFTER, restart=True)
+    res = mm.receive(stream)
+    assert res.counters["hdr_err"] == 1 and res.counters["lom"] == 0
+    assert res.counters["mode_change"] == 1 and res.counters["lof"] == 0
+    restarted = frame_at(res, starts[first])
+    assert restarted.header_error and fields_of(restarted.fields, first, OLD_T2)
+    switch = frame_at(res, starts[first + 1])
+    assert fields_of(switch.fields, 1, NEW_T4) and switch.new_pairing
+    assert [f.fields.mfi for f in res.frames[first + 1:first + 6]] == [2, 3, 4, 5, 6]
+    statuses = [frame_at(res, starts[i]).status for i in range(first - 7, first + 1)]
+    assert statuses == ["uncertain"] * 3 + ["discarded"] * 5
+    status = {starts.tolist().index(f.position): f.status for f in res.frames}
+    delivered = [i for i in sorted(status) if status[i] == "delivered"]
+    assert delivered[:5] == [1, 2, 3, 4, 5] and delivered[5:8] == [first + 1, first + 2, first + 3]
+    expected, gaps = res.expected()
+    assert not gaps and np.array_equal(expected, words_of(sent, delivered))
+
+
+def test_new_mode_headers_in_frames_that_are_not_adjacent():
+    old, other, third = OLD_T2, NEW_T4, mm.mode_value(320, 3)
+    cases = [
+        ({4: (4, other), 6: (6, other)}, ()),  # old header between them
+        ({4: (4, other), 6: (5, other)}, (5,)),  # indices one apart, a lost header between
+        ({4: (4, other), 5: (6, other)}, ()),  # adjacent frames, indices two apart
+        ({4: (4, other), 5: (5, third)}, ()),  # adjacent frames, two different modes
+        ({4: (4, mm.mode_value(384, 4)), 5: (5, mm.mode_value(384, 4))}, ()),  # another m
+    ]
+    for headers, lost in cases:
+        stream, sent = make_stream(old, [0, 0, 10, 10, 10, 10, 10, 10] + [0] * 10)
+        for frame, (mfi, mode) in headers.items():
+            set_header(stream, old, frame, mm.Fields(mfi, mode))
+        for frame in lost:
+            base = frame * mm.mode_info(old).frame_bits
+            stream[[base + b for b in LOST]] ^= 1
+        res = mm.receive(stream)
+        assert res.counters["mode_change"] == 0, headers
+        assert res.counters["hdr_err"] == len(headers) + len(lost) and res.counters["lom"] == 0
+        assert [f.fields.mfi for f in res.frames] == list(range(1, 18))
+        assert all(f.fields.mode == old for f in res.frames)
+        expected, gaps = res.expected()
+        assert not gaps and np.array_equal(expected, np.concatenate(sent[2:8]))
+
+
+def test_decoder_discards_the_old_window_at_an_adjacent_switch():
+    old, new = mm.mode_value(256, 2), mm.mode_value(256, 3)
+    before = [0, 0, 40, 40, 0]
+    after = [30] * 12 + [0] * 10
+    first = len(before) + mm.DRAIN_FRAMES
+    # no two decoded new headers are neighbours before first + 10, so the first new blocks leave
+    lost = list(range(len(before), first)) + [first + 1, first + 3, first + 5, first + 7, first + 8]
+    stream, sent, starts, _ = change_stream(old, new, before, after, lost, seed=5)
+    words = mm.pack_line(stream)[:len(stream) // mm.HD_LINE_W]
+    run = dm.run(words, np.arange(len(words)) + 10)
+    assert run.rx.counters["mode_change"] == 1
+    assert ("mode_adjacent", starts[first + 10], new) in run.rx.events
+    assert [w.end for w in run.windows] == ["mode", "stream"]
+    old_window, new_window = run.windows
+    tail = old_window.blocks[-mm.RX_WINDOW_DEFAULT:]
+    assert all(b.discarded for b in tail)
+    assert all(b.output_cycle is not None for b in old_window.blocks[:-mm.RX_WINDOW_DEFAULT])
+    index = {int(p): i for i, p in enumerate(starts)}
+    output = [index[ob.block.frame.position] for ob in run.outputs]
+    assert output == list(range(1, first + 3)) + list(range(first + 10, first + 15))
+    gone = [ob.block for ob in run.outputs if first <= index[ob.block.frame.position] < first + 10]
+    assert all(b.mode == old and not b.discarded for b in gone)
+    # read against the columns of drain 1 instead of zeros, the first new block cannot be clean
+    assert gone[0].uncorrectable
+    got, users, owners = run.words()
+    gone_ids = {id(b) for b in gone}
+    clean = [n for n, (ob, _) in enumerate(owners) if id(ob.block) not in gone_ids]
+    kept = [i for i in range(len(sent)) if i < first or i >= first + 10]
+    assert np.array_equal(got[clean], words_of(sent, kept)) and not users[clean].any()
+
+
+def test_mode_lost_countdown_case(tmp_path):
+    written = gen_mode_cases.build(tmp_path)
+    assert all(size < gen_cases.FILE_LIMIT for _, size in written)
+    folder = tmp_path / gen_mode_cases.CASE_NAME
+    keys = check_tx.read_test_txt(folder / "case.txt")
+    assert keys["expect_cnt_hdr_err"] == "17" and keys["expect_cnt_lom"] == "0"
+    assert keys["expect_rx_mode"] == "0x02" and keys["expect_switch_frames"] == "13,27"
+    words = mm.read_client_file(folder / "rx_expect.hex")
+    assert len(words) == int(keys["expect_words"]) == int(keys["tx_words"]) - 50 - 51
+    line, valid = mm.read_line_file(folder / "rx_line.hex")
+    assert valid.all() and np.array_equal(mm.receive(line.reshape(-1)).expected()[0], words)
 
 
 def test_hunt_resumes_with_the_next_word():

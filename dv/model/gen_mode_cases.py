@@ -1,0 +1,224 @@
+#!/usr/bin/env python3
+import os
+
+# Threaded BLAS spins and stalls on a loaded machine, and every product here is small.
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+import argparse
+import sys
+from dataclasses import dataclass
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import msn_hd_decoder_model as dm
+import msn_model as mm
+
+CASE_NAME = "rx_mode_lost_countdown"
+FLUSH_FRAMES = mm.RX_WINDOW_MAX + 2
+USER = 0x3200_0204
+LOST_ERRORS = 4
+
+
+@dataclass
+class Step:
+    mode: int
+    count: int = 0
+    drain: int = 0
+    next_mode: int | None = None
+    lost: bool = False
+    note: str = ""
+
+
+# FRAME PLAN
+def plan() -> tuple[list, dict]:
+    t2, t4 = mm.mode_value(320, 2), mm.mode_value(320, 4)
+    cmax = mm.mode_info(t2).count_max
+    steps = [Step(t2), Step(t2)]
+    steps += [Step(t2, c) for c in (cmax, 61, cmax)]
+
+    # to t = 4 with one drain header left
+    kept = 3
+    for d in range(mm.DRAIN_FRAMES, 0, -1):
+        what = "decodes" if d == kept else "4 header errors"
+        steps.append(Step(t2, 0, d, t4, lost=d != kept, note=f"drain {d} to t=4, {what}"))
+    first_t4 = len(steps)
+    steps.append(Step(t4, cmax, note="first t=4 frame, decodes, switch by the single drain header"))
+    steps += [Step(t4, c) for c in (70, cmax, 45)]
+
+    # back to t = 2 with every drain header and the first new header lost
+    for d in range(mm.DRAIN_FRAMES, 0, -1):
+        steps.append(Step(t4, 0, d, t2, lost=True, note=f"drain {d} to t=2, 4 header errors"))
+    first_t2 = len(steps)
+    steps.append(Step(t2, 50, lost=True, note="first t=2 frame, 4 header errors, discarded"))
+    steps.append(Step(t2, 51, note="second t=2 frame, decodes as a header error, discarded"))
+    steps.append(Step(t2, cmax, note="third t=2 frame, switch by two adjacent headers"))
+    steps += [Step(t2, c) for c in (66, cmax)]
+    steps += [Step(t2) for _ in range(FLUSH_FRAMES)]
+    marks = dict(first_t4=first_t4, first_t2=first_t2, switch_t2=first_t2 + 2,
+                 discarded=(first_t2, first_t2 + 1))
+    return steps, marks
+
+
+# STREAM BUILD
+def build_line(steps: list, seed: int = 11):
+    rng = np.random.default_rng([seed, 320])
+    tx = mm.Transmitter()
+    frames, sent, starts, flips = [], [], [], []
+    n_words = 0
+    position = 0
+    for step in steps:
+        words = mm.client_words(n_words, step.count, seed)
+        n_words += step.count
+        fr = tx.frame(step.mode, step.count, words, drain=step.drain, next_mode=step.next_mode,
+                      user=USER)
+        bits = fr.bits.copy()
+        hit = ()
+        if step.lost:
+            hit = tuple(sorted(rng.choice(np.arange(64, mm.HDR_W), LOST_ERRORS,
+                                          replace=False).tolist()))
+            bits[list(hit)] ^= 1
+        frames.append(bits)
+        sent.append(words)
+        starts.append(position)
+        flips.append(hit)
+        position += len(bits)
+
+    # The receiver decodes every header whose 128 bits arrive, so the last line word carries
+    # the start of one more quiet frame rather than padding.
+    frames.append(tx.frame(steps[-1].mode, 0, user=USER).bits)
+    stream = np.concatenate(frames)
+    end = starts[-1] + len(frames[-2])
+    line = stream[:-(-end // mm.HD_LINE_W) * mm.HD_LINE_W].reshape(-1, mm.HD_LINE_W)
+    return line, sent, starts, flips
+
+
+# EXPECTATION
+def expect(steps: list, marks: dict, line: np.ndarray, sent: list, starts: list):
+    res = mm.receive(line.reshape(-1))
+    index = {p: i for i, p in enumerate(starts)}
+    problems = []
+    hunts = [e for e in res.events if e[0] == "hunt"]
+    if not hunts or hunts[0][1:] != (0, 0):
+        problems.append(f"first hunt match {hunts[:1]}, expected offset 0 rotation 0")
+    switches = [(e[0], index.get(e[1])) for e in res.events
+                if e[0] in ("mode_one_drain", "mode_adjacent")]
+    if switches != [("mode_one_drain", marks["first_t4"]), ("mode_adjacent", marks["switch_t2"])]:
+        problems.append(f"mode switches {switches}")
+    if res.counters["mode_change"] != 2:
+        problems.append(f"{res.counters['mode_change']} mode changes, expected 2")
+    delivered = []
+    for f in res.frames:
+        i = index.get(f.position)
+        if f.status == "delivered":
+            if i is None or not np.array_equal(f.words, sent[i]):
+                problems.append(f"delivered frame at bit {f.position} does not carry its words")
+            delivered.append(i)
+        elif f.status == "discarded" and i in marks["discarded"]:
+            continue
+        elif i is not None and steps[i].count:
+            problems.append(f"frame {i} carries words but is {f.status} ({f.reason})")
+    lost = [i for i, s in enumerate(steps) if s.count and i not in delivered
+            and i not in marks["discarded"]]
+    if lost:
+        problems.append(f"traffic frames {lost} are not delivered")
+    words, gaps = res.expected()
+    if gaps:
+        problems.append(f"gaps at words {gaps}")
+
+    # the decoder model must give the same words, none of them marked
+    run = dm.run(line, np.arange(len(line), dtype=np.int64))
+    got, users, _ = run.words()
+    if not np.array_equal(got, words) or users.any():
+        problems.append("the HD decoder model outputs other words than the receive model")
+    if run.counters["uncorr"] or run.counters["hdr_err"] != res.counters["hdr_err"]:
+        problems.append(f"decoder model counters {run.counters}")
+    if problems:
+        raise RuntimeError(f"{CASE_NAME}: " + "; ".join(problems))
+    return res, words, run
+
+
+# CASE FILES
+def build(out_dir, command: str | None = None) -> list:
+    """Write the case folder under out_dir and return (path, size) of each file."""
+    folder = Path(out_dir) / CASE_NAME
+    if command is None:
+        command = f"python3 dv/model/gen_mode_cases.py --out {out_dir}"
+    steps, marks = plan()
+    line, sent, starts, flips = build_line(steps)
+    res, words, run = expect(steps, marks, line, sent, starts)
+
+    folder.mkdir(parents=True, exist_ok=True)
+    mm.write_line_file(folder / "rx_line.hex", line, comment=command)
+    mm.write_client_file(folder / "rx_expect.hex", words, np.zeros(len(words), np.uint8),
+                         comment=command)
+
+    first = steps[0].mode
+    last = steps[-1].mode
+    md = mm.mode_info(first)
+    sync = [e for e in res.events if e[0] == "sync"]
+    counters = dict(cnt_hdr_err=res.counters["hdr_err"], cnt_lof=res.counters["lof"],
+                    cnt_lom=res.counters["lom"], cnt_bip_err=res.counters["bip_err"],
+                    cnt_rx_words=len(words))
+    for name in ("uncorr", "corr_ones", "corr_zeros", "decode_drop", "rx_frames"):
+        counters[f"cnt_{name}"] = run.counters[name]
+    lines = [
+        f"# {command}",
+        f"case={CASE_NAME}",
+        f"mode=0x{first:02x}",
+        f"mode_name={md.name}",
+        f"modes={' '.join(mm.mode_name(m) for m in (first, steps[marks['first_t4']].mode, last))}",
+        f"frames={len(steps)}",
+        f"frame_bits={md.frame_bits}",
+        f"line_words={len(line)}",
+        "invalid_cycles=0",
+        "offset=0",
+        "rotation=0",
+        "slips=none",
+        f"rx_cfg=reset values (WINDOW {mm.RX_WINDOW_DEFAULT}, TOL {mm.RX_TOL_DEFAULT})",
+        f"tx_words={sum(s.count for s in steps)}",
+        f"expect_words={len(words)}",
+        "expect_gaps=none",
+        f"expect_sync_frame={sync[0][1] // md.frame_bits if sync else 'none'}",
+        "expect_rx_state=2",
+        "expect_rx_rotation=0",
+        f"expect_rx_mode=0x{last:02x}",
+        f"expect_rx_oh_user=0x{USER:08x}",
+        f"expect_rx_mode_changes={res.counters['mode_change']}",
+        f"expect_switch_frames={marks['first_t4']},{marks['switch_t2']}",
+    ]
+    lines += [f"expect_{k}={v}" for k, v in sorted(counters.items())]
+    lines += [
+        "note=the t=4 switch is taken at the first t=4 frame from the single decoded drain "
+        "header, the t=2 switch at the second of two adjacent decoded t=2 headers",
+        "note=the first two t=2 frames carry words that must never appear, because their "
+        "blocks are in the window as t=4 blocks at the switch and are discarded",
+        f"note=CNT_RX_FRAMES leaves out the last {mm.RX_WINDOW_DEFAULT} blocks of each mode, "
+        "which are discarded at the switch or stay in the window when the line stops",
+    ]
+    for i, step in enumerate(steps):
+        if step.note or flips[i]:
+            what = [step.note] if step.note else []
+            if flips[i]:
+                what.append("header bits " + " ".join(map(str, flips[i])))
+            lines.append(f"frame_{i}={'; '.join(what)}")
+    (folder / "case.txt").write_text("\n".join(lines) + "\n")
+    return [(folder / name, (folder / name).stat().st_size)
+            for name in ("rx_line.hex", "rx_expect.hex", "case.txt")]
+
+
+def main(argv=None) -> int:
+    ap = argparse.ArgumentParser(description=f"Write the {CASE_NAME} receive case.")
+    ap.add_argument("--out", type=Path, required=True, help="folder that receives the case folder")
+    args = ap.parse_args(argv)
+    command = " ".join(["python3", "dv/model/gen_mode_cases.py"]
+                       + (argv if argv is not None else sys.argv[1:]))
+    for path, size in build(args.out, command):
+        print(f"{path} {size} bytes")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
