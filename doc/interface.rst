@@ -463,6 +463,186 @@ first cycle is taken. A block beat whose ``row`` is not the next in its block,
 a header inside a block and a misplaced ``last`` are errors of the sender,
 caught by the encoder's assertions.
 
+SD decoder
+~~~~~~~~~~
+
+The SD decoder corrects each block by six half-iterations of Chase-Pyndiah
+decoding, in the order columns, rows, columns, rows, columns, rows. A
+half-iteration decodes the 256 lines of one direction (a line is a row or a
+column) and gives every bit an extrinsic value, which the next half-iteration
+adds to the channel sample. The lines of a half-iteration depend only on the
+values of the half-iteration before, so the order in which they are decoded is
+free. The block output is the hard decision of the last row half-iteration.
+The fixed-point rules below define every output bit and counter. The
+reference model (``dv/model/msn_sd_decoder_model.py``) follows them, and the
+RTL must agree with it bit for bit.
+
+Position i of a line is the column index in a row and the row index in a
+column, so a line is a word of the extended BCH(256,239) code as given under
+SD block. Block bit (r, c) is received as sample ``128 + 256*r + c`` of its
+frame.
+
+Soft values
+^^^^^^^^^^^
+
+A sample with hard decision h and reliability q gives the channel value
+``C = 2q + 1`` when h = 0 and ``C = -(2q + 1)`` when h = 1, so positive
+values stand for bit 0. The values below are integers, held in two's
+complement in the widths given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 18 52
+
+   * - Value
+     - Bits
+     - Range
+     - Meaning
+   * - C
+     - 4
+     - odd, -7 to 7
+     - channel value of a sample
+   * - R
+     - 5
+     - -15 to 15
+     - soft input of a half-iteration
+   * - W
+     - 5
+     - -15 to 15
+     - extrinsic value written by a half-iteration
+   * - M
+     - 7
+     - 0 to 105
+     - candidate metric, at most 7 positions of 15
+
+The soft input of half-iteration h at a bit is
+
+``R = sat(C + scale(W, a_h))``, with
+``scale(W, a) = sign(W) * floor((a * |W| + 8) / 16)``,
+
+where W is the extrinsic value that half-iteration h-1 wrote for the same bit
+(0 in the first half-iteration) and sat limits to -15 and 15. The product is
+rounded half away from zero, so the scaling treats both bit values alike. The
+hard decision of a bit is ``y = 1`` when R < 0 and 0 otherwise, and its
+reliability is ``|R|``. R = 0 is therefore a 0 of reliability 0.
+
+.. list-table:: Half-iteration constants
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Half-iteration h
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+   * - Lines
+     - columns
+     - rows
+     - columns
+     - rows
+     - columns
+     - rows
+   * - a_h (sixteenths)
+     - 0
+     - 4
+     - 6
+     - 8
+     - 10
+     - 12
+   * - beta_h
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+
+Both factors rise over the iterations, in the manner of Pyndiah's alpha and
+beta: the extrinsic weight grows as the decisions of the other direction
+become more reliable. a_1 = 0 makes the first half-iteration use the channel
+values alone.
+
+Test patterns and algebraic decode
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The four least reliable positions p_0 to p_3 of a line are the four positions
+with the smallest ``|R|``, with the lower position first among equal
+reliabilities, and p_0 is the least reliable. The parity position 255 takes
+part like any other. Test pattern j, for j = 0 to 15, is the hard-decision
+word y with position p_k inverted for every bit k that is set in j. Pattern 0
+is y itself.
+
+The algebraic decode of a test word succeeds when a codeword of the extended
+code lies within Hamming distance 2 of it, and that codeword becomes the
+candidate of pattern j. Otherwise the decode fails. The extended code has
+distance 6, so there is never more than one such codeword. The closed form
+below gives exactly this outcome.
+S1 and S3 are the syndromes of positions 0 to 254, position i contributing
+``alpha^(254-i)`` and ``alpha^(3*(254-i))``, and P is the parity of all 256
+bits.
+
+* S1 = 0 and S3 = 0: no error in positions 0 to 254 (nu = 0).
+* S1 != 0 and S3 = S1^3: one error with locator X_1 = S1 (nu = 1).
+* S1 != 0 and S3 != S1^3: two errors with locators ``X_1 = S1*z`` and
+  ``X_2 = S1*(z+1)``, where z solves ``z^2 + z = (S3 + S1^3) / S1^3``
+  (nu = 2). The decode fails when that equation has no solution in GF(2^8).
+* S1 = 0 and S3 != 0: the decode fails.
+
+A locator ``alpha^k`` inverts position 254 - k. When ``P XOR (nu mod 2) = 1``
+the parity position 255 is inverted as well, and the decode fails when this
+makes more than two inversions. The syndromes of the 16 test words follow from
+those of y by adding the contributions of the inverted positions.
+
+Decision and extrinsic values
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The metric M of a candidate is the sum of ``|R|`` over the positions where the
+candidate differs from y. The decision D is the candidate with the smallest
+metric M_D, and among equal metrics the one of the lowest pattern j. Several
+patterns can give the same candidate, which changes nothing.
+
+The competitor of position i is the candidate with the smallest metric M_C
+among the candidates whose bit i differs from D. With d = +1 where D has a 0
+and d = -1 where it has a 1, the extrinsic value of position i is
+
+* ``W = sat(d * (M_C - M_D) - R)`` when position i has a competitor, with sat
+  limiting to -15 and 15;
+* ``W = beta_h * d`` when it has none.
+
+Only positions where some candidate differs from D can have a competitor:
+the four test positions and the inversions of the 16 decodes.
+
+When no test pattern of a line decodes, D is y and W is 0 at every position
+of the line. W is stored for the next half-iteration, and the sixth
+half-iteration writes only D.
+
+Block result
+^^^^^^^^^^^^
+
+The output bit (r, c) is bit c of the decision D for row r in the sixth
+half-iteration. A block is uncorrectable when any of its 256 rows or 256
+columns of output bits has a nonzero S1, S3 or P, and it is output all the
+same. A corrected one is a bit whose sample has h = 1 and whose output is 0,
+and a corrected zero has h = 0 and an output of 1. Both count over information
+and parity bits in ``CNT_CORR_ONES`` and ``CNT_CORR_ZEROS``, for uncorrectable
+blocks as well. A block passed on undecoded after an overrun outputs its hard
+decisions, so it counts no corrections.
+
+Channel model
+^^^^^^^^^^^^^
+
+The testbench DSP model sends every bit as BPSK (bit 0 is +1, bit 1 is -1)
+over additive white Gaussian noise, one sample per bit. Eb/N0 is per
+information bit of the product code, so in decibels
+``Es/N0 = Eb/N0 + 10*log10((239/256)^2)``, and the noise has variance
+``1 / (2 * Es/N0)`` per sample with Es/N0 as a ratio. A received value v has
+h = 1 when v < 0 and the reliability ``q = min(3, floor(|v| / 0.25))``, so the
+magnitude thresholds are 0.25, 0.5 and 0.75. Near the decoding threshold these
+steps give the four levels log-likelihood ratios close to 1 : 3 : 5 : 7, the
+ratios of the channel values. The channel is ``dv/model/msn_sd_channel.py``.
+
 Information bits
 ~~~~~~~~~~~~~~~~
 
