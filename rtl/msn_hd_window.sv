@@ -47,13 +47,20 @@ module msn_hd_window
   localparam int TILE_BIT_W = $clog2(TILE_W);
   localparam int TILES = M_MAX / TILE_W;
   localparam int TILE_IDX_W = $clog2(TILES);
-  localparam int LINES = 2 * E;
+  localparam int LINES = 2 * TILE_W;
+  localparam int LINE_W = $clog2(LINES);
   localparam int E_LOG = $clog2(E);
+  localparam int FILL_GROUPS = LINES / E;
+  localparam int FILL_GROUP_W = $clog2(FILL_GROUPS);
   localparam int GROUPS = M_MAX / LINES;
   localparam int GROUP_W = $clog2(GROUPS);
   localparam int ADDR_W = $clog2(SLOTS * GROUPS);
   localparam int BANKS = BEAT_ROWS_MAX;
   localparam int COUNT_W = $clog2(BANKS + 1);
+
+  if (TILE_W % E != 0) begin : g_engine_check
+    $error("engine count %0d does not divide the tile width", E);
+  end
 
   // SLOT SIDEBAND
   rx_beat_t [SLOTS-1:0] slot_side_r;
@@ -158,10 +165,10 @@ module msn_hd_window
     end
   end
 
-  logic              commit_valid_r;
-  logic              commit_half_r;
-  logic [ADDR_W-1:0] row_addr_r;
-  logic [ADDR_W-1:0] col_addr_r;
+  logic                    commit_valid_r;
+  logic [FILL_GROUP_W-1:0] commit_group_r;
+  logic [      ADDR_W-1:0] row_addr_r;
+  logic [      ADDR_W-1:0] col_addr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -178,62 +185,76 @@ module msn_hd_window
   end
 
   always_ff @(posedge i_clk) begin
-    commit_half_r <= i_commit_first[E_LOG];
-    row_addr_r <= {i_commit_pair, i_commit_first[ROW_W-1-:GROUP_W]};
-    col_addr_r <= {i_commit_prev, i_commit_first[ROW_W-1-:GROUP_W]};
+    commit_group_r <= i_commit_first[LINE_W-1:E_LOG];
+    row_addr_r <= {i_commit_pair, i_commit_first[LINE_W+:GROUP_W]};
+    col_addr_r <= {i_commit_prev, i_commit_first[LINE_W+:GROUP_W]};
   end
 
   // COMMIT READS AND MASKS
-  // Line l of the half in use belongs to engine l mod E. Masks are decoded in stage 3, next to
-  // the write, so only the compact flip list is delayed.
+  // Line l belongs to engine l mod E and is used by slots with (j0 mod 128) / E = l / E. Masks
+  // are decoded in stage 3, next to the write, so only the compact flip list is delayed.
   logic [LINES-1:0][TILES-1:0]             row_rd_en;
   logic [LINES-1:0][TILES-1:0]             col_rd_en;
   logic [LINES-1:0][TILES-1:0][TILE_W-1:0] row_mask;
   logic [LINES-1:0][TILES-1:0][TILE_W-1:0] col_mask;
 
-  always_comb begin
-    for (int l = 0; l < LINES; l++) begin
+  for (genvar l = 0; l < LINES; l++) begin : g_line
+    localparam int ENGINE = l % E;
+
+    logic                         line_busy;
+    logic [T_MAX-1:0][ TILES-1:0] read_tile;
+    logic [T_MAX-1:0][ TILES-1:0] mask_tile;
+    logic [TILES-1:0]             row_read;
+    logic [TILES-1:0]             col_read;
+    logic [TILES-1:0][TILE_W-1:0] row_bits;
+    logic [TILES-1:0][TILE_W-1:0] col_bits;
+
+    assign line_busy = commit_valid_r && (commit_group_r == FILL_GROUP_W'(l / E));
+
+    always_comb begin
+      for (int k = 0; k < T_MAX; k++) begin
+        read_tile[k] = TILES'(1) << flip_r[ENGINE][k].tile;
+        mask_tile[k] = TILES'(1) << flip_rrr[ENGINE][k].tile;
+      end
+    end
+
+    always_comb begin
+      row_read = '0;
+      col_read = '0;
+      row_bits = '0;
+      col_bits = '0;
       for (int t = 0; t < TILES; t++) begin
-        row_rd_en[l][t] = 1'b0;
-        col_rd_en[l][t] = 1'b0;
-        row_mask[l][t]  = '0;
-        col_mask[l][t]  = '0;
         for (int k = 0; k < T_MAX; k++) begin
-          if (flip_r[l%E][k].tile == TILE_IDX_W'(t)) begin
-            row_rd_en[l][t] = row_rd_en[l][t] || flip_r[l%E][k].row_flip;
-            col_rd_en[l][t] = col_rd_en[l][t] || flip_r[l%E][k].col_flip;
-          end
-          if (flip_rrr[l%E][k].tile == TILE_IDX_W'(t)) begin
-            if (flip_rrr[l%E][k].row_flip) begin
-              row_mask[l][t][flip_rrr[l%E][k].bit_index] = 1'b1;
-            end
-            if (flip_rrr[l%E][k].col_flip) begin
-              col_mask[l][t][flip_rrr[l%E][k].bit_index] = 1'b1;
-            end
-          end
-        end
-        if (!commit_valid_r || (commit_half_r != 1'(l / E))) begin
-          row_rd_en[l][t] = 1'b0;
-          col_rd_en[l][t] = 1'b0;
+          row_read[t] |= read_tile[k][t] && flip_r[ENGINE][k].row_flip;
+          col_read[t] |= read_tile[k][t] && flip_r[ENGINE][k].col_flip;
+          row_bits[t] |= TILE_W'(mask_tile[k][t] && flip_rrr[ENGINE][k].row_flip)
+                         << flip_rrr[ENGINE][k].bit_index;
+          col_bits[t] |= TILE_W'(mask_tile[k][t] && flip_rrr[ENGINE][k].col_flip)
+                         << flip_rrr[ENGINE][k].bit_index;
         end
       end
     end
+
+    assign row_rd_en[l] = row_read & {TILES{line_busy}};
+    assign col_rd_en[l] = col_read & {TILES{line_busy}};
+    assign row_mask[l]  = row_bits;
+    assign col_mask[l]  = col_bits;
   end
 
   // BAND AND FILL
-  logic                                         out_start;
-  logic [      1:0]                             band_release;
-  logic [      1:0]                             row_fill_en;
-  logic [      1:0][    ADDR_W-1:0]             row_fill_addr;
-  logic [TILES-1:0]                             row_fill_tile_en;
-  logic [      1:0]                             col_fill_en;
-  logic [      1:0][    ADDR_W-1:0]             col_fill_addr;
-  logic [TILES-1:0]                             col_fill_tile_en;
-  logic [      1:0]                             band_ready;
-  logic [      1:0][TILE_IDX_W-1:0]             band_index;
-  logic [      1:0][    TILE_W-1:0][ M_MAX-1:0] band;
-  logic [LINES-1:0][     TILES-1:0][TILE_W-1:0] row_rd_data;
-  logic [LINES-1:0][     TILES-1:0][TILE_W-1:0] col_rd_data;
+  logic                                               out_start;
+  logic [            1:0]                             band_release;
+  logic [FILL_GROUPS-1:0]                             row_fill_en;
+  logic [FILL_GROUPS-1:0][    ADDR_W-1:0]             row_fill_addr;
+  logic [      TILES-1:0]                             row_fill_tile_en;
+  logic [FILL_GROUPS-1:0]                             col_fill_en;
+  logic [FILL_GROUPS-1:0][    ADDR_W-1:0]             col_fill_addr;
+  logic [      TILES-1:0]                             col_fill_tile_en;
+  logic [            1:0]                             band_ready;
+  logic [            1:0][TILE_IDX_W-1:0]             band_index;
+  logic [            1:0][    TILE_W-1:0][ M_MAX-1:0] band;
+  logic [      LINES-1:0][     TILES-1:0][TILE_W-1:0] row_rd_data;
+  logic [      LINES-1:0][     TILES-1:0][TILE_W-1:0] col_rd_data;
 
   assign out_start = i_out_start;
 
@@ -248,7 +269,7 @@ module msn_hd_window
       .i_slot            (i_out_slot),
       .i_m_sel           (i_out_mode.m_sel),
       .i_commit_busy     (commit_valid_r),
-      .i_commit_half     (commit_half_r),
+      .i_commit_group    (commit_group_r),
       .i_release         (band_release),
       .i_row_rd          (row_rd_data),
       .i_col_rd          (col_rd_data),
@@ -265,11 +286,12 @@ module msn_hd_window
 
   // FLIP PLANES
   msn_hd_window_plane #(
-      .LINES (LINES),
-      .TILES (TILES),
-      .TILE_W(TILE_W),
-      .SLOTS (SLOTS),
-      .GROUPS(GROUPS)
+      .LINES      (LINES),
+      .TILES      (TILES),
+      .TILE_W     (TILE_W),
+      .SLOTS      (SLOTS),
+      .GROUPS     (GROUPS),
+      .FILL_GROUPS(FILL_GROUPS)
   ) u_row_plane (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -285,11 +307,12 @@ module msn_hd_window
   );
 
   msn_hd_window_plane #(
-      .LINES (LINES),
-      .TILES (TILES),
-      .TILE_W(TILE_W),
-      .SLOTS (SLOTS),
-      .GROUPS(GROUPS)
+      .LINES      (LINES),
+      .TILES      (TILES),
+      .TILE_W     (TILE_W),
+      .SLOTS      (SLOTS),
+      .GROUPS     (GROUPS),
+      .FILL_GROUPS(FILL_GROUPS)
   ) u_col_plane (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

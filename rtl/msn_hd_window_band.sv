@@ -1,25 +1,23 @@
-// Double-buffered flip band of 64 rows, filled from both flip planes in the cycles commits leave free.
+// Double-buffered flip band of 64 rows, filled from both flip planes in cycles commits leave free.
 module msn_hd_window_band
   import msn_pkg::*;
 #(
     // verilator lint_off VARHIDDEN
     // The package holds the product value; the parameter lets a reduced build override it.
-    parameter  int M_MAX       = 512,
+    parameter  int M_MAX        = 512,
     // verilator lint_on VARHIDDEN
-    parameter  int E           = 64,
-    parameter  int SLOTS       = 9,
-    localparam int TILE_W      = 64,
-    localparam int TILES       = M_MAX / TILE_W,
-    localparam int LINES       = 2 * E,
-    localparam int GROUPS      = M_MAX / LINES,
-    localparam int ADDR_W      = $clog2(SLOTS * GROUPS),
-    localparam int GROUP_W     = $clog2(GROUPS),
-    localparam int SLOT_ID_W   = $clog2(SLOTS),
-    localparam int BAND_W      = $clog2(TILES),
-    localparam int ROW_SETS    = TILE_W / E,
-    localparam int CHUNK_W     = (ROW_SETS > 1) ? $clog2(ROW_SETS) : 1,
-    localparam int COL_CHUNKS  = M_MAX / E,
-    localparam int COL_CHUNK_W = $clog2(COL_CHUNKS)
+    parameter  int E            = 64,
+    parameter  int SLOTS        = 9,
+    localparam int TILE_W       = 64,
+    localparam int TILES        = M_MAX / TILE_W,
+    localparam int LINES        = 2 * TILE_W,
+    localparam int FILL_GROUPS  = LINES / E,
+    localparam int FILL_GROUP_W = $clog2(FILL_GROUPS),
+    localparam int GROUPS       = M_MAX / LINES,
+    localparam int ADDR_W       = $clog2(SLOTS * GROUPS),
+    localparam int GROUP_W      = $clog2(GROUPS),
+    localparam int SLOT_ID_W    = $clog2(SLOTS),
+    localparam int BAND_W       = $clog2(TILES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -27,15 +25,15 @@ module msn_hd_window_band
     input logic [SLOT_ID_W-1:0] i_slot,
     input m_sel_e i_m_sel,
     input logic i_commit_busy,  // commit read this cycle
-    input logic i_commit_half,
+    input logic [FILL_GROUP_W-1:0] i_commit_group,
     input logic [1:0] i_release,
     input logic [LINES-1:0][M_MAX-1:0] i_row_rd,
     input logic [LINES-1:0][TILES-1:0][TILE_W-1:0] i_col_rd,
-    output logic [1:0] o_row_fill_en,
-    output logic [1:0][ADDR_W-1:0] o_row_fill_addr,
+    output logic [FILL_GROUPS-1:0] o_row_fill_en,
+    output logic [FILL_GROUPS-1:0][ADDR_W-1:0] o_row_fill_addr,
     output logic [TILES-1:0] o_row_fill_tile_en,
-    output logic [1:0] o_col_fill_en,
-    output logic [1:0][ADDR_W-1:0] o_col_fill_addr,
+    output logic [FILL_GROUPS-1:0] o_col_fill_en,
+    output logic [FILL_GROUPS-1:0][ADDR_W-1:0] o_col_fill_addr,
     output logic [TILES-1:0] o_col_fill_tile_en,
     output logic [1:0] o_ready,
     output logic [1:0][BAND_W-1:0] o_band_index,
@@ -44,17 +42,18 @@ module msn_hd_window_band
 
   localparam int OP_W = GROUP_W + 1;
   localparam int BAND_COUNT_W = BAND_W + 1;
-  localparam int E_LOG = $clog2(E);
-  localparam int HALF_SETS_LOG = (ROW_SETS > 1) ? $clog2(ROW_SETS / 2) : 0;
+  localparam int HALF_LINES = LINES / 2;
+  localparam int HALF_GROUPS = FILL_GROUPS / 2;
+  localparam logic [FILL_GROUPS-1:0] UPPER_GROUPS = {{HALF_GROUPS{1'b1}}, {HALF_GROUPS{1'b0}}};
 
   // BLOCK STATE
   logic                              active_r;
   logic [   SLOT_ID_W-1:0]           slot_r;
   logic [BAND_COUNT_W-1:0]           bands_r;
   logic [             1:0][OP_W-1:0] col_target_r;
-  logic [           M_W:0]           col_sets;
+  logic [BAND_COUNT_W-1:0]           bands;
 
-  assign col_sets = (M_W + 1)'(mode_m(i_m_sel) >> E_LOG);
+  assign bands = BAND_COUNT_W'(mode_m(i_m_sel) >> $clog2(TILE_W));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -65,64 +64,55 @@ module msn_hd_window_band
     end else if (i_start) begin
       active_r <= 1'b1;
       slot_r <= i_slot;
-      bands_r <= BAND_COUNT_W'(mode_m(i_m_sel) >> $clog2(TILE_W));
-      col_target_r[0] <= OP_W'((col_sets + 1'b1) >> 1);
-      col_target_r[1] <= OP_W'(col_sets >> 1);
+      bands_r <= bands;
+      col_target_r[0] <= OP_W'((bands + 1'b1) >> 1);
+      col_target_r[1] <= OP_W'(bands >> 1);
     end
   end
 
   // FILL OPERATIONS
+  // Every line group keeps its own count, so a commit holds back only the E lines it reads.
   logic [BAND_COUNT_W-1:0]             fill_band_r;
-  logic                                filling_r;
-  logic [             1:0][  OP_W-1:0] col_count_r;
-  logic [             1:0][  OP_W-1:0] row_count_r;
-  logic [             1:0][  OP_W-1:0] col_count_nxt;
-  logic [             1:0][  OP_W-1:0] row_count_nxt;
-  logic [             1:0][  OP_W-1:0] row_target;
   logic [             1:0]             full_r;
   logic [             1:0]             ready_r;
   logic [             1:0][BAND_W-1:0] band_index_r;
-  logic [             1:0]             free;
-  logic [             1:0]             col_issue;
-  logic [             1:0]             row_issue;
+  logic [ FILL_GROUPS-1:0][  OP_W-1:0] col_count_r;
+  logic [ FILL_GROUPS-1:0][  OP_W-1:0] col_count_nxt;
+  logic [ FILL_GROUPS-1:0]             row_done_r;
+  logic [ FILL_GROUPS-1:0]             group_free;
+  logic [ FILL_GROUPS-1:0]             col_issue;
+  logic [ FILL_GROUPS-1:0]             row_issue;
+  logic [ FILL_GROUPS-1:0]             group_done;
   logic                                fill_buf;
-  logic                                start_fill;
+  logic                                can_fill;
   logic                                fill_done;
   logic [             1:0]             clear;
 
+  // A buffer can take reads in the cycle its release is issued, because they land after the clear.
   assign fill_buf = fill_band_r[0];
   assign clear = i_start ? 2'b11 : i_release;
-  assign start_fill = active_r && !filling_r && (fill_band_r < bands_r) && !full_r[fill_buf];
+  assign can_fill = active_r && (fill_band_r < bands_r) &&
+      (!full_r[fill_buf] || i_release[fill_buf]);
 
   always_comb begin
-    for (int h = 0; h < 2; h++) begin
-      free[h] = !(i_commit_busy && (i_commit_half == 1'(h)));
-      if (ROW_SETS == 1) begin
-        row_target[h] = OP_W'(fill_band_r[0] == 1'(h));
-      end else begin
-        row_target[h] = OP_W'(ROW_SETS / 2);
-      end
-      col_issue[h] = filling_r && (col_count_r[h] < col_target_r[h]) && free[h];
-      row_issue[h] = filling_r && (row_count_r[h] < row_target[h]) && free[h];
-      col_count_nxt[h] = col_count_r[h] + OP_W'(col_issue[h]);
-      row_count_nxt[h] = row_count_r[h] + OP_W'(row_issue[h]);
+    for (int g = 0; g < FILL_GROUPS; g++) begin
+      group_free[g] = !(i_commit_busy && (i_commit_group == FILL_GROUP_W'(g)));
+      col_issue[g] = can_fill && group_free[g] && (col_count_r[g] < col_target_r[UPPER_GROUPS[g]]);
+      row_issue[g] = can_fill && group_free[g] && !row_done_r[g];
+      col_count_nxt[g] = col_count_r[g] + OP_W'(col_issue[g]);
+      group_done[g] = (col_count_nxt[g] == col_target_r[UPPER_GROUPS[g]]) &&
+          (row_done_r[g] || row_issue[g]);
     end
-    fill_done = filling_r && (col_count_nxt == col_target_r) && (row_count_nxt == row_target);
+    fill_done = can_fill && (&group_done);
   end
 
   // READ REQUESTS
   always_comb begin
-    for (int h = 0; h < 2; h++) begin
-      o_col_fill_en[h]   = col_issue[h];
-      o_row_fill_en[h]   = row_issue[h];
-      o_col_fill_addr[h] = {slot_r, GROUP_W'(col_count_r[h])};
-      if (ROW_SETS == 1) begin
-        o_row_fill_addr[h] = {slot_r, GROUP_W'(fill_band_r >> 1)};
-      end else begin
-        o_row_fill_addr[h] = {
-          slot_r, GROUP_W'(GROUP_W'(fill_band_r) << HALF_SETS_LOG) + GROUP_W'(row_count_r[h])
-        };
-      end
+    for (int g = 0; g < FILL_GROUPS; g++) begin
+      o_col_fill_en[g]   = col_issue[g];
+      o_row_fill_en[g]   = row_issue[g];
+      o_col_fill_addr[g] = {slot_r, GROUP_W'(col_count_r[g])};
+      o_row_fill_addr[g] = {slot_r, GROUP_W'(fill_band_r >> 1)};
     end
     for (int t = 0; t < TILES; t++) begin
       o_col_fill_tile_en[t] = (fill_band_r == BAND_COUNT_W'(t));
@@ -130,53 +120,48 @@ module msn_hd_window_band
     end
   end
 
+  // Band i reads its rows from half i mod 2, so only the groups of that half start with a row read.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_band_r <= '0;
-      filling_r <= 1'b0;
-      col_count_r <= '0;
-      row_count_r <= '0;
       full_r <= '0;
+      col_count_r <= '0;
+      row_done_r <= UPPER_GROUPS;
       band_index_r <= '0;
     end else if (i_start) begin
       fill_band_r <= '0;
-      filling_r <= 1'b0;
-      col_count_r <= '0;
-      row_count_r <= '0;
       full_r <= '0;
+      col_count_r <= '0;
+      row_done_r <= UPPER_GROUPS;
     end else begin
-      col_count_r <= col_count_nxt;
-      row_count_r <= row_count_nxt;
       full_r <= full_r & ~clear;
-      if (start_fill) begin
-        filling_r <= 1'b1;
-        col_count_r <= '0;
-        row_count_r <= '0;
+      if (fill_done) begin
+        fill_band_r <= fill_band_r + 1'b1;
         full_r[fill_buf] <= 1'b1;
         band_index_r[fill_buf] <= BAND_W'(fill_band_r);
-      end else if (fill_done) begin
-        filling_r   <= 1'b0;
-        fill_band_r <= fill_band_r + 1'b1;
+        col_count_r <= '0;
+        row_done_r <= fill_buf ? UPPER_GROUPS : ~UPPER_GROUPS;
+      end else begin
+        col_count_r <= col_count_nxt;
+        row_done_r  <= row_done_r | row_issue;
       end
     end
   end
 
   // LANDING PIPELINE
   // Plane data is registered twice, so an operation lands in the band two cycles after its read.
-  logic [       1:0]                  col_land_r;
-  logic [       1:0]                  col_land_rr;
-  logic [       1:0]                  row_land_r;
-  logic [       1:0]                  row_land_rr;
-  logic [       1:0][COL_CHUNK_W-1:0] col_chunk_r;
-  logic [       1:0][COL_CHUNK_W-1:0] col_chunk_rr;
-  logic [       1:0][    CHUNK_W-1:0] row_chunk_r;
-  logic [       1:0][    CHUNK_W-1:0] row_chunk_rr;
-  logic                               land_buf_r;
-  logic                               land_buf_rr;
-  logic [BAND_W-1:0]                  land_band_r;
-  logic [BAND_W-1:0]                  land_band_rr;
-  logic                               done_r;
-  logic                               done_rr;
+  logic [FILL_GROUPS-1:0]              col_land_r;
+  logic [FILL_GROUPS-1:0]              col_land_rr;
+  logic [FILL_GROUPS-1:0]              row_land_r;
+  logic [FILL_GROUPS-1:0]              row_land_rr;
+  logic [FILL_GROUPS-1:0][GROUP_W-1:0] col_chunk_r;
+  logic [FILL_GROUPS-1:0][GROUP_W-1:0] col_chunk_rr;
+  logic                                land_buf_r;
+  logic                                land_buf_rr;
+  logic [     BAND_W-1:0]              land_band_r;
+  logic [     BAND_W-1:0]              land_band_rr;
+  logic                                done_r;
+  logic                                done_rr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -197,12 +182,8 @@ module msn_hd_window_band
   end
 
   always_ff @(posedge i_clk) begin
-    for (int h = 0; h < 2; h++) begin
-      col_chunk_r[h] <= COL_CHUNK_W'({col_count_r[h], 1'(h)});
-      row_chunk_r[h] <= (ROW_SETS == 1) ? '0 : CHUNK_W'({row_count_r[h], 1'(h)});
-    end
+    for (int g = 0; g < FILL_GROUPS; g++) col_chunk_r[g] <= GROUP_W'(col_count_r[g]);
     col_chunk_rr <= col_chunk_r;
-    row_chunk_rr <= row_chunk_r;
     land_buf_r   <= fill_buf;
     land_buf_rr  <= land_buf_r;
     land_band_r  <= BAND_W'(fill_band_r);
@@ -228,33 +209,45 @@ module msn_hd_window_band
   assign o_band_index = band_index_r;
 
   // BAND CONTRIBUTIONS
-  logic [1:0][TILE_W-1:0][E-1:0] col_transposed;
-  logic [TILE_W-1:0][M_MAX-1:0] col_rows;
-  logic [TILE_W-1:0][M_MAX-1:0] row_rows;
+  // Column chunk q of the band comes from half q mod 2 at group q / 2. Band row y is line y of
+  // the half that holds the band's rows.
+  logic [      LINES-1:0][TILE_W-1:0] col_tile;
+  logic [FILL_GROUPS-1:0][GROUPS-1:0] col_hit;
+  logic [     TILE_W-1:0][ M_MAX-1:0] col_rows;
+  logic [     TILE_W-1:0][ M_MAX-1:0] row_rows;
 
   always_comb begin
-    for (int h = 0; h < 2; h++) begin
-      for (int y = 0; y < TILE_W; y++) begin
-        for (int e = 0; e < E; e++) begin
-          col_transposed[h][y][e] = i_col_rd[h*E+e][land_band_rr][y];
-        end
+    for (int l = 0; l < LINES; l++) col_tile[l] = i_col_rd[l][land_band_rr];
+    for (int g = 0; g < FILL_GROUPS; g++) begin
+      for (int a = 0; a < GROUPS; a++) begin
+        col_hit[g][a] = col_land_rr[g] && (col_chunk_rr[g] == GROUP_W'(a));
       end
     end
-    for (int y = 0; y < TILE_W; y++) begin
-      for (int q = 0; q < COL_CHUNKS; q++) begin
-        if (col_land_rr[q%2] && (col_chunk_rr[q%2] == COL_CHUNK_W'(q))) begin
-          col_rows[y][q*E+:E] = col_transposed[q%2][y];
-        end else begin
-          col_rows[y][q*E+:E] = '0;
+  end
+
+  for (genvar y = 0; y < TILE_W; y++) begin : g_band_row
+    logic [      1:0][HALF_LINES-1:0] col_bits;
+    logic [M_MAX-1:0]                 col_row;
+    logic [M_MAX-1:0]                 row_row;
+
+    always_comb begin
+      for (int l = 0; l < LINES; l++) col_bits[l/HALF_LINES][l%HALF_LINES] = col_tile[l][y];
+    end
+
+    always_comb begin
+      for (int q = 0; q < TILES; q++) begin
+        for (int k = 0; k < HALF_GROUPS; k++) begin
+          col_row[q*TILE_W+k*E+:E] = col_bits[q%2][k*E+:E] & {E{col_hit[(q%2)*HALF_GROUPS+k][q/2]}};
         end
       end
-      row_rows[y] = '0;
+      row_row = '0;
       for (int h = 0; h < 2; h++) begin
-        if (row_land_rr[h] && (row_chunk_rr[h] == CHUNK_W'(y / E))) begin
-          row_rows[y] = row_rows[y] ^ i_row_rd[h*E+(y%E)];
-        end
+        row_row ^= i_row_rd[h*HALF_LINES+y] & {M_MAX{row_land_rr[(h*HALF_LINES+y)/E]}};
       end
     end
+
+    assign col_rows[y] = col_row;
+    assign row_rows[y] = row_row;
   end
 
   // BAND BUFFERS
@@ -287,9 +280,15 @@ module msn_hd_window_band
                    (col_land_rr != '0 || row_land_rr != '0) |-> !ready_r[land_buf_rr])
   else $error("fill data landed in a buffer already marked ready");
 
-  fill_half_free_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((col_issue | row_issue) & ~free) == '0)
-  else $error("band fill read in the half a commit reads");
+  fill_group_free_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ((col_issue | row_issue) & ~group_free) == '0)
+  else $error("band fill read in the line group a commit reads");
+
+  fill_buffer_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (col_issue | row_issue) != '0 |-> !ready_r[fill_buf] || i_release[fill_buf])
+  else $error("band fill read for buffer %0d while it holds a band", fill_buf);
 `endif
 
 endmodule

@@ -43,6 +43,19 @@ module msn_hd_window_out
   localparam int CHUNK_W = 64;
   localparam int CHUNKS = BEAT_W / CHUNK_W;
   localparam int CHUNK_COUNT_W = $clog2(CHUNK_W + 1);
+  localparam int LEAD_W = 4;
+
+  // The first beat waits for the longest fill of band 0 at any engine count and slot phase, so
+  // every later beat follows one cycle after the one before and the output time is fixed.
+  function automatic logic [LEAD_W-1:0] first_beat_lead(m_sel_e m_sel);
+    case (m_sel)
+      M_256:   return LEAD_W'(7);
+      M_320:   return LEAD_W'(11);
+      M_384:   return LEAD_W'(9);
+      M_448:   return LEAD_W'(13);
+      default: return LEAD_W'(11);
+    endcase
+  endfunction
 
   // BLOCK STATE
   logic                     active_r;
@@ -55,22 +68,18 @@ module msn_hd_window_out
   logic     [      M_W-1:0] row_r;
   logic     [    ROW_W-1:0] row_end;
   logic     [      M_W-1:0] row_next;
+  logic     [   LEAD_W-1:0] lead_r;
   logic                     issue;
   logic                     last_beat;
+  logic                     bands_ready;
 
-  assign row_next  = row_r + M_W'(rows_r);
-  assign row_end   = ROW_W'(row_next - 1'b1);
+  assign row_next = row_r + M_W'(rows_r);
+  assign row_end = ROW_W'(row_next - 1'b1);
   assign last_beat = (row_next >= m_r);
+  assign issue = active_r && (lead_r == '0);
 
-  always_comb begin
-    issue = active_r;
-    if (!i_band_ready[row_r[6]] || (i_band_index[row_r[6]] != row_r[6+:BAND_W])) begin
-      issue = 1'b0;
-    end
-    if (!i_band_ready[row_end[6]] || (i_band_index[row_end[6]] != row_end[6+:BAND_W])) begin
-      issue = 1'b0;
-    end
-  end
+  assign bands_ready = i_band_ready[row_r[6]] && (i_band_index[row_r[6]] == row_r[6+:BAND_W]) &&
+      i_band_ready[row_end[6]] && (i_band_index[row_end[6]] == row_end[6+:BAND_W]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -82,6 +91,7 @@ module msn_hd_window_out
       m_r <= '0;
       rows_r <= '0;
       row_r <= '0;
+      lead_r <= '0;
     end else if (i_start) begin
       active_r <= 1'b1;
       slot_r <= i_slot;
@@ -91,11 +101,14 @@ module msn_hd_window_out
       m_r <= M_W'(mode_m(i_mode.m_sel));
       rows_r <= COUNT_W'(mode_rows_per_beat(i_mode.m_sel));
       row_r <= '0;
+      lead_r <= first_beat_lead(i_mode.m_sel) - 1'b1;
     end else if (issue) begin
       row_r <= row_next;
       if (last_beat) begin
         active_r <= 1'b0;
       end
+    end else if (lead_r != '0) begin
+      lead_r <= lead_r - 1'b1;
     end
   end
 
@@ -263,6 +276,10 @@ module msn_hd_window_out
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  band_due_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> bands_ready)
+  else $error("beat at row %0d of block %0d is due before its band is filled", row_r, slot_r);
+
   start_idle_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !active_r)
   else $error("output start while block %0d is still being read", slot_r);

@@ -1,28 +1,35 @@
 // Flip plane banks with read-modify-write commits, fill reads and per-word valid bits.
 module msn_hd_window_plane #(
-    parameter  int LINES     = 128,
-    parameter  int TILES     = 8,
-    parameter  int TILE_W    = 64,
-    parameter  int SLOTS     = 9,
-    parameter  int GROUPS    = 4,
-    localparam int DEPTH     = SLOTS * GROUPS,
-    localparam int ADDR_W    = $clog2(DEPTH),
-    localparam int SLOT_ID_W = $clog2(SLOTS)
+    parameter  int LINES       = 128,
+    parameter  int TILES       = 8,
+    parameter  int TILE_W      = 64,
+    parameter  int SLOTS       = 9,
+    parameter  int GROUPS      = 4,
+    parameter  int FILL_GROUPS = 2,
+    localparam int DEPTH       = SLOTS * GROUPS,
+    localparam int ADDR_W      = $clog2(DEPTH),
+    localparam int SLOT_ID_W   = $clog2(SLOTS)
 ) (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  logic [    LINES-1:0][ TILES-1:0]             i_commit_rd_en,  // commit stage 1
-    input  logic [   ADDR_W-1:0]                         i_commit_addr,
-    input  logic [    LINES-1:0][ TILES-1:0][TILE_W-1:0] i_commit_mask,   // commit stage 3
-    input  logic [          1:0]                         i_fill_rd_en,
-    input  logic [          1:0][ADDR_W-1:0]             i_fill_addr,
-    input  logic [    TILES-1:0]                         i_fill_tile_en,
-    input  logic                                         i_clear_en,
-    input  logic [SLOT_ID_W-1:0]                         i_clear_slot,
-    output logic [    LINES-1:0][ TILES-1:0][TILE_W-1:0] o_rd_data
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic [      LINES-1:0][ TILES-1:0]             i_commit_rd_en,  // commit stage 1
+    input  logic [     ADDR_W-1:0]                         i_commit_addr,
+    input  logic [      LINES-1:0][ TILES-1:0][TILE_W-1:0] i_commit_mask,   // commit stage 3
+    input  logic [FILL_GROUPS-1:0]                         i_fill_rd_en,
+    input  logic [FILL_GROUPS-1:0][ADDR_W-1:0]             i_fill_addr,
+    input  logic [      TILES-1:0]                         i_fill_tile_en,
+    input  logic                                           i_clear_en,
+    input  logic [  SLOT_ID_W-1:0]                         i_clear_slot,
+    output logic [      LINES-1:0][ TILES-1:0][TILE_W-1:0] o_rd_data
 );
 
-  localparam int HALF = LINES / 2;
+  localparam int GROUP_LINES = LINES / FILL_GROUPS;
+  localparam int BANKS = LINES * TILES;
+
+`ifndef SYNTHESIS
+  logic [BANKS-1:0] both_reads;
+  logic [BANKS-1:0] pending_write;
+`endif
 
   // SLOT OF EVERY ADDRESS
   logic [DEPTH-1:0] slot_hit;
@@ -33,10 +40,20 @@ module msn_hd_window_plane #(
     end
   end
 
+  // COMMIT ADDRESS
+  // Every bank a commit reads uses the same address, so one delayed copy serves all writes.
+  logic [ADDR_W-1:0] commit_addr_r;
+  logic [ADDR_W-1:0] commit_addr_rr;
+
+  always_ff @(posedge i_clk) begin
+    commit_addr_r  <= i_commit_addr;
+    commit_addr_rr <= commit_addr_r;
+  end
+
   // BANKS
   for (genvar line = 0; line < LINES; line++) begin : g_line
     for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
-      localparam int H = line / HALF;
+      localparam int G = line / GROUP_LINES;
 
       logic              fill_rd;
       logic              commit_rd;
@@ -50,16 +67,14 @@ module msn_hd_window_plane #(
       logic              read_r;
       logic              commit_r;
       logic              commit_rr;
-      logic [ADDR_W-1:0] addr_r;
-      logic [ADDR_W-1:0] addr_rr;
       logic              word_valid_r;
       logic [TILE_W-1:0] rd_data_r;
 
       assign commit_rd = i_commit_rd_en[line][tile];
-      assign fill_rd = i_fill_rd_en[H] && i_fill_tile_en[tile];
+      assign fill_rd = i_fill_rd_en[G] && i_fill_tile_en[tile];
       assign rd_en = i_rst_n && (commit_rd || fill_rd);
       assign wr_en = i_rst_n && commit_rr;
-      assign rd_addr = commit_rd ? i_commit_addr : i_fill_addr[H];
+      assign rd_addr = commit_rd ? i_commit_addr : i_fill_addr[G];
       assign wr_data = rd_data_r ^ i_commit_mask[line][tile];
 
       msn_ram_1r1w #(
@@ -68,7 +83,7 @@ module msn_hd_window_plane #(
       ) u_ram (
           .i_clk    (i_clk),
           .i_wr_en  (wr_en),
-          .i_wr_addr(addr_rr),
+          .i_wr_addr(commit_addr_rr),
           .i_wr_data(wr_data),
           .i_rd_en  (rd_en),
           .i_rd_addr(rd_addr),
@@ -83,7 +98,7 @@ module msn_hd_window_plane #(
           valid_nxt[rd_addr] = 1'b0;
         end
         if (commit_rr) begin
-          valid_nxt[addr_rr] = 1'b1;
+          valid_nxt[commit_addr_rr] = 1'b1;
         end
       end
 
@@ -103,8 +118,6 @@ module msn_hd_window_plane #(
 
       // READ PIPELINE
       always_ff @(posedge i_clk) begin
-        addr_r <= rd_addr;
-        addr_rr <= addr_r;
         word_valid_r <= valid_r[rd_addr];
         if (read_r) begin
           rd_data_r <= word_valid_r ? ram_rd_data : '0;
@@ -113,19 +126,31 @@ module msn_hd_window_plane #(
 
       assign o_rd_data[line][tile] = rd_data_r;
 
-      // ASSERTIONS
+      // CHECK TERMS
 `ifndef SYNTHESIS
-      one_read_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(commit_rd && fill_rd))
-      else $error("bank %0d/%0d read by a commit and the output in one cycle", line, tile);
-
-      rmw_hazard_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                       rd_en |-> !(commit_r && addr_r == rd_addr) &&
-                                 !(commit_rr && addr_rr == rd_addr))
-      else $error("bank %0d/%0d read of word %0d with a write pending", line, tile, rd_addr);
+      assign both_reads[line*TILES+tile] = commit_rd && fill_rd;
+      assign pending_write[line*TILES+tile] = rd_en && ((commit_r && commit_addr_r == rd_addr) ||
+                                                        (commit_rr && commit_addr_rr == rd_addr));
 `endif
     end
   end
+
+  // ASSERTIONS
+  // The checks of all banks are gathered into two vectors to keep the simulation model small.
+  // Bank b is line b / TILES, tile b mod TILES.
+`ifndef SYNTHESIS
+  function automatic int first_bank(logic [BANKS-1:0] hits);
+    for (int b = 0; b < BANKS; b++) if (hits[b]) return b;
+    return -1;
+  endfunction
+
+  one_read_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) both_reads == '0)
+  else $error("bank %0d read by a commit and the output in one cycle", first_bank(both_reads));
+
+  rmw_hazard_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_write == '0)
+  else $error("bank %0d read with a write pending", first_bank(pending_write));
+`endif
 
 endmodule

@@ -8,6 +8,8 @@ module tb_msn_hd_window;
   localparam int POS_W = ROW_W + 1;
   localparam int OUT_MAX = 6;
   localparam int MAX_CYCLES = 2_000_000;
+  // The count of the last beat leaves two cycles after it, and it must also leave within floor(T).
+  localparam int COUNT_DELAY = 2;
 
   // DUT
   logic                                           clk = 1'b0;
@@ -73,6 +75,9 @@ module tb_msn_hd_window;
   );
 
   // RUN SETTINGS
+  // The engine loop runs to a variable, because Verilator unrolls a loop of 64 constant
+  // iterations, which made the model at E = 64 much larger.
+  int engines;
   int seed;
   int window;
   int passes;
@@ -107,6 +112,8 @@ module tb_msn_hd_window;
   int tile_hits[2][8][8];  // plane, tile index, tile of the other axis
   longint start_cycle;
   longint longest_output;
+  int commit_phase;
+  int case_count;
 
   function automatic int slot_of(int block);
     return block % (window + 1);
@@ -167,6 +174,31 @@ module tb_msn_hd_window;
         ones_acc  = 0;
         zeros_acc = 0;
       end
+    end
+  end
+
+  // BAND SLACK
+  // Cycles from a band buffer turning ready to the first beat that reads it, a measurement only.
+  longint ready_since [2];
+  longint least_slack;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < 2; b++) begin
+        if (u_dut.u_band.ready_r[b] && ready_since[b] < 0) ready_since[b] = now;
+        if (!u_dut.u_band.ready_r[b]) ready_since[b] = -1;
+      end
+      // The first beat that reads a band is the one whose last row is among its first K rows.
+      if (u_dut.u_out.issue && u_dut.u_out.row_end[5:0] < 6'(rows_per_beat)) begin
+        int b;
+        b = int'(u_dut.u_out.row_end[6]);
+        if (ready_since[b] >= 0 && now - ready_since[b] < least_slack) begin
+          least_slack = now - ready_since[b];
+        end
+      end
+    end else begin
+      ready_since[0] = -1;
+      ready_since[1] = -1;
     end
   end
 
@@ -237,7 +269,7 @@ module tb_msn_hd_window;
     commit_first = ROW_W'(first);
     commit_flip_valid = '0;
     commit_pos = '0;
-    for (int e = 0; e < ENGINES; e++) begin
+    for (int e = 0; e < engines; e++) begin
       int count;
       int j;
       int taken [$];
@@ -268,52 +300,62 @@ module tb_msn_hd_window;
     end
   endtask
 
-  // MAIN
+  // CASES
   int pair_order[$];
   longint cycle;
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    if (!$value$plusargs("m_sel=%d", m_sel)) m_sel = m_sel_e'($urandom % 5);
-    if (!$value$plusargs("window=%d", window)) window = 5 + $urandom % 4;
-    if (!$value$plusargs("passes=%d", passes)) passes = 1 + $urandom % 2;
-    if (!$value$plusargs("blocks=%d", blocks)) blocks = 6;
-    if (!$value$plusargs("line_rate=%d", line_rate)) line_rate = 0;
+  // At line rate the period is floor(T) and commits take min(N, period) consecutive cycles from
+  // commit_phase on, wrapping at the period end, which is the scheduler's order shifted in time.
+  task automatic run_case(m_sel_e case_m_sel, int case_window, int case_passes, int case_line_rate);
+    int line_period;
+    string pace;
 
+    m_sel = case_m_sel;
+    window = case_window;
+    passes = case_passes;
+    line_rate = case_line_rate;
     mode = '{t_sel: t_sel_e'($urandom % 3), m_sel: m_sel, code: CODE_HD};
     m = int'(mode_m(m_sel));
     rows_per_beat = int'(mode_rows_per_beat(m_sel));
     beats = m / rows_per_beat;
     sweep_slots = m / ENGINES;
     commit_slots = passes * (window - 1) * sweep_slots;
-    period = (128 + m * m) / 1280;
+    line_period = (128 + m * m) / 1280;
+    period = line_period;
+    commit_phase = 0;
     if (line_rate == 0) begin
       if (period < commit_slots + 8) period = commit_slots + 8;
       if (period < 2 * beats + 48) period = 2 * beats + 48;
-    end else if (commit_slots > period) begin
-      $fatal(1, "%0d commit slots do not fit a period of %0d cycles", commit_slots, period);
+    end else begin
+      if (commit_slots > period) commit_slots = period;
+      commit_phase = $urandom % period;
     end
     // The leaving block must be read ahead of the arriving block that reuses its slot.
     ingest_offset = (line_rate != 0) ? OUT_MAX + 18 : period / 2;
+    pair_order.delete();
     for (int k = 1; k < window; k += 2) pair_order.push_back(k);
     for (int k = 2; k < window; k += 2) pair_order.push_back(k);
-    $display("seed %0d E %0d m %0d W %0d passes %0d period %0d commit slots %0d line rate %0d",
-             seed, ENGINES, m, window, passes, period, commit_slots, line_rate);
+    pace = (line_rate != 0) ? "line rate" : "relaxed";
+    $display("case %0d: E %0d m %0d W %0d passes %0d period %0d commit slots %0d from %0d, %s",
+             case_count, ENGINES, m, window, passes, period, commit_slots, commit_phase, pace);
 
     foreach (model_flips[s, r]) model_flips[s][r] = '0;
     foreach (model_rx[s, r]) model_rx[s][r] = '0;
     foreach (tile_hits[a, b, c]) tile_hits[a][b][c] = 0;
+    expect_ones_q.delete();
+    expect_zeros_q.delete();
     blocks_started = 0;
     blocks_checked = 0;
     counts_checked = 0;
     total_flips = 0;
     longest_output = 0;
+    least_slack = 1 << 30;
     ones_acc = 0;
     zeros_acc = 0;
     sum_ones = 0;
     sum_zeros = 0;
 
+    @(negedge clk);
     rst_n = 1'b0;
     ingest_valid = 1'b0;
     commit_valid = 1'b0;
@@ -338,6 +380,7 @@ module tb_msn_hd_window;
       out_at = (line_rate != 0) ? 1 : 1 + $urandom % OUT_MAX;
       for (int c = 0; c < period; c++) begin
         longint g;
+        int slot;
         @(negedge clk);
         ingest_valid = 1'b0;
         commit_valid = 1'b0;
@@ -363,15 +406,16 @@ module tb_msn_hd_window;
         end
 
         // commits, one sweep of m/E slots per pair
-        if (c < commit_slots) begin
+        slot = (c + period - commit_phase) % period;
+        if (slot < commit_slots) begin
           int sweep;
           int k;
           int block;
-          sweep = c / sweep_slots;
+          sweep = slot / sweep_slots;
           k = pair_order[sweep%(window-1)];
           block = p - window + k;
           if (block - 1 >= 0 && !$test$plusargs("nocommit"))
-            commit_slot(block, (c % sweep_slots) * ENGINES, k == 1);
+            commit_slot(block, (slot % sweep_slots) * ENGINES, k == 1);
         end
         cycle++;
         if (cycle > longint'(MAX_CYCLES)) $fatal(1, "watchdog: %0d cycles", cycle);
@@ -395,10 +439,57 @@ module tb_msn_hd_window;
         end
       end
     end
-    $display("longest output %0d cycles from start to last beat, period %0d", longest_output,
-             period);
-    $display("%0d blocks, %0d flips committed, %0d corrected ones, %0d corrected zeros", blocks,
-             total_flips, sum_ones, sum_zeros);
+    $display("case %0d: output %0d cycles from start to last beat, band slack %0d, floor(T) %0d",
+             case_count, longest_output, least_slack, line_period);
+    $display("case %0d: %0d blocks, %0d flips committed, %0d corrected ones, %0d corrected zeros",
+             case_count, blocks, total_flips, sum_ones, sum_zeros);
+    if (longest_output + longint'(COUNT_DELAY) >= longint'(line_period)) begin
+      $fatal(1, "output of %0d cycles and its count do not fit in floor(T) = %0d", longest_output,
+             line_period);
+    end
+    case_count++;
+  endtask
+
+  // MAIN
+  initial begin
+    m_sel_e pick_m;
+    int pick_window;
+    int pick_passes;
+    int pick_line_rate;
+
+    engines = ENGINES;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("blocks=%d", blocks)) blocks = 6;
+    rst_n = 1'b0;
+    case_count = 0;
+
+    // A single case when its settings are given, otherwise a random case and the line-rate set.
+    if ($test$plusargs(
+            "m_sel="
+        ) || $test$plusargs(
+            "window="
+        ) || $test$plusargs(
+            "passes="
+        ) || $test$plusargs(
+            "line_rate="
+        )) begin
+      if (!$value$plusargs("m_sel=%d", pick_m)) pick_m = m_sel_e'($urandom % 5);
+      if (!$value$plusargs("window=%d", pick_window)) pick_window = 5 + $urandom % 4;
+      if (!$value$plusargs("passes=%d", pick_passes)) pick_passes = 1 + $urandom % 2;
+      if (!$value$plusargs("line_rate=%d", pick_line_rate)) pick_line_rate = 0;
+      run_case(pick_m, pick_window, pick_passes, pick_line_rate);
+    end else begin
+      run_case(m_sel_e'($urandom % 5), 5 + $urandom % 4, 1 + $urandom % 2, 0);
+      // Line rate with the most passes the limit allows at E = 64. Smaller E truncates the
+      // schedule, so every cycle of the period carries a commit.
+      run_case(M_256, 7, 2, 1);
+      run_case(M_320, 5, 4, 1);
+      run_case(M_384, 8, 2, 1);
+      run_case(M_448, 8, 3, 1);
+      run_case(M_512, 8, 3, 1);
+    end
+
     $display("TEST PASSED");
     $finish;
   end
@@ -409,4 +500,3 @@ module tb_msn_hd_window;
   end
 
 endmodule
-
