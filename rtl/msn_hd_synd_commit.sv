@@ -42,18 +42,18 @@ module msn_hd_synd_commit
     output logic                                           o_next_valid,
     output logic [    GROUPS-1:0]                          o_own_group,
     output logic [         E-1:0][SYND_BITS-1:0]           o_own_synd,
-    output logic [     M_MAX-1:0][        E-1:0]           o_row_hits,
-    output logic [     M_MAX-1:0][        E-1:0]           o_column_hits,
+    output logic [         E-1:0][    M_MAX-1:0]           o_row_hits,
+    output logic [         E-1:0][    M_MAX-1:0]           o_column_hits,
     output logic [         E-1:0]                          o_column_enable,
     output logic [     NUM_S-1:0][     GF_M-1:0][GF_M-1:0] o_row_scale,
     output logic [     NUM_S-1:0][     GF_M-1:0][GF_M-1:0] o_column_scale
 );
 
   // TABLES
-  localparam logic [SYND_GF_M_MAX:0] POLY = (SYND_GF_M_MAX + 1)'(GF_POLY);
+  localparam int FIELD_SIZE = 1 << GF_M;
 
   typedef logic [M_NUM-1:0][15:0] mode_table_t;
-  typedef logic [NUM_S-1:0][SYND_GF_SIZE_MAX-1:0][SYND_GF_M_MAX-1:0] pow_tables_t;
+  typedef logic [NUM_S-1:0][FIELD_SIZE*GF_M-1:0] pow_tables_t;
 
   function automatic mode_table_t m_values();
     mode_table_t values;
@@ -61,9 +61,21 @@ module msn_hd_synd_commit
     return values;
   endfunction
 
+  // Entry x of table s is alpha^((2s+1)x). The entries are packed flat, so that a lookup is a
+  // part-select, which Yosys checks far faster than an array index.
   function automatic pow_tables_t pow_tables();
     pow_tables_t tables;
-    for (int s = 0; s < NUM_S; s++) tables[s] = synd_pow_table(GF_M, GF_POLY, 2 * s + 1);
+    int value;
+    for (int s = 0; s < NUM_S; s++) begin
+      value = 1;
+      for (int x = 0; x < FIELD_SIZE; x++) begin
+        tables[s][x*GF_M+:GF_M] = GF_M'(value);
+        for (int step = 0; step <= 2 * s; step++) begin
+          value = value << 1;
+          if (value[GF_M]) value = value ^ GF_POLY;
+        end
+      end
+    end
     return tables;
   endfunction
 
@@ -106,16 +118,29 @@ module msn_hd_synd_commit
   end
 
   // SLOT SCALES
-  // Column i of a scale matrix is the per-slot constant times alpha^i.
+  // Column i of a scale matrix is the per-slot constant times alpha^i. The product is linear in
+  // the constant, so each column is a sum of powers alpha^(b+i) picked by its bits.
+  logic [NUM_S-1:0][GF_M-1:0]           row_power;
+  logic [NUM_S-1:0][GF_M-1:0]           column_power;
   logic [NUM_S-1:0][GF_M-1:0][GF_M-1:0] row_scale;
   logic [NUM_S-1:0][GF_M-1:0][GF_M-1:0] column_scale;
 
   always_comb begin
     for (int s = 0; s < NUM_S; s++) begin
+      row_power[s]    = POW[s][row_scale_exponent*GF_M+:GF_M];
+      column_power[s] = POW[s][column_scale_exponent*GF_M+:GF_M];
+    end
+  end
+
+  always_comb begin
+    row_scale = '0;
+    column_scale = '0;
+    for (int s = 0; s < NUM_S; s++) begin
       for (int i = 0; i < GF_M; i++) begin
-        row_scale[s][i] = GF_M'(synd_gf_mul(GF_M, POLY, POW[s][row_scale_exponent], POW[0][i]));
-        column_scale[s][i] =
-            GF_M'(synd_gf_mul(GF_M, POLY, POW[s][column_scale_exponent], POW[0][i]));
+        for (int b = 0; b < GF_M; b++) begin
+          row_scale[s][i] ^= POW[0][(b+i)*GF_M+:GF_M] & {GF_M{row_power[s][b]}};
+          column_scale[s][i] ^= POW[0][(b+i)*GF_M+:GF_M] & {GF_M{column_power[s][b]}};
+        end
       end
     end
   end
@@ -175,37 +200,55 @@ module msn_hd_synd_commit
   end
 
   // OWN TERMS
-  always_comb begin
-    o_own_synd = '0;
-    for (int e = 0; e < E; e++) begin
+  logic [E-1:0][T_MAX-1:0] flip;
+
+  assign flip = flip_valid_r & {(E * T_MAX) {valid_r}};
+
+  for (genvar e = 0; e < E; e++) begin : g_own
+    always_comb begin
+      o_own_synd[e] = '0;
       for (int t = 0; t < T_MAX; t++) begin
-        if (valid_r && flip_valid_r[e][t]) begin
-          o_own_synd[e][SYND_BITS-1] = ~o_own_synd[e][SYND_BITS-1];
-          if (!parity_only_r[e][t]) begin
-            for (int s = 0; s < NUM_S; s++) begin
-              o_own_synd[e][s*GF_M+:GF_M] = o_own_synd[e][s*GF_M+:GF_M]
-                                          ^ GF_M'(POW[s][exponent_r[e][t]]);
-            end
-          end
+        for (int s = 0; s < NUM_S; s++) begin
+          o_own_synd[e][s*GF_M+:GF_M] ^=
+              POW[s][exponent_r[e][t]*GF_M+:GF_M] & {GF_M{flip[e][t] && !parity_only_r[e][t]}};
         end
       end
+      o_own_synd[e][SYND_BITS-1] = ^flip[e];
     end
   end
 
   // HIT VECTORS
-  always_comb begin
-    for (int u = 0; u < M_MAX; u++) begin
-      o_row_hits[u]    = '0;
-      o_column_hits[u] = '0;
-    end
-    for (int e = 0; e < E; e++) begin
+  // Positions are decoded in chunks of 64 index units to keep every cell narrow.
+  localparam int CHUNK = (M_MAX < 64) ? M_MAX : 64;
+  localparam int CHUNK_W = $clog2(CHUNK);
+  localparam int CHUNKS = M_MAX / CHUNK;
+
+  for (genvar e = 0; e < E; e++) begin : g_hit
+    logic [ T_MAX-1:0][CHUNKS-1:0] chunk_hit;
+    logic [ T_MAX-1:0][ CHUNK-1:0] chunk_bit;
+    logic [CHUNKS-1:0][ CHUNK-1:0] row_units;
+    logic [CHUNKS-1:0][ CHUNK-1:0] column_units;
+
+    always_comb begin
       for (int t = 0; t < T_MAX; t++) begin
-        if (valid_r && flip_valid_r[e][t]) begin
-          if (row_half_r[e][t]) o_row_hits[index_r[e][t]][e] = 1'b1;
-          else o_column_hits[index_r[e][t]][e] = 1'b1;
+        chunk_hit[t] = CHUNKS'(flip[e][t]) << (POS_W'(index_r[e][t]) >> CHUNK_W);
+        chunk_bit[t] = CHUNK'(1) << index_r[e][t][CHUNK_W-1:0];
+      end
+    end
+
+    always_comb begin
+      row_units = '0;
+      column_units = '0;
+      for (int c = 0; c < CHUNKS; c++) begin
+        for (int t = 0; t < T_MAX; t++) begin
+          row_units[c] |= chunk_bit[t] & {CHUNK{chunk_hit[t][c] && row_half_r[e][t]}};
+          column_units[c] |= chunk_bit[t] & {CHUNK{chunk_hit[t][c] && !row_half_r[e][t]}};
         end
       end
     end
+
+    assign o_row_hits[e] = row_units;
+    assign o_column_hits[e] = column_units;
   end
 
   // The column flip of component m-1 lands on the extended parity bit of the crossing component.

@@ -35,7 +35,7 @@ module msn_hd_synd_ingest
     output logic                                           o_chain_start,
     output logic [     M_MAX-1:0][BEAT_ROWS-1:0]           o_row_hit,
     output logic [ BEAT_ROWS-1:0][SYND_BITS-1:0]           o_row_synd,
-    output logic [     M_MAX-1:0][BEAT_ROWS-1:0]           o_column_bits,
+    output logic [ BEAT_ROWS-1:0][    M_MAX-1:0]           o_column_bits,
     output logic [ BEAT_ROWS-1:0][    NUM_S-1:0][GF_M-1:0] o_column_coef
 );
 
@@ -48,34 +48,58 @@ module msn_hd_synd_ingest
     return values;
   endfunction
 
-  function automatic mode_table_t rows_values();
-    mode_table_t values;
-    for (int v = 0; v < M_NUM; v++) begin
-      values[v] = 16'(synd_rows_per_beat(synd_m_value(M_MAX, M_STEP, M_NUM, v), BEAT_ROWS, BEAT_W));
-    end
-    return values;
-  endfunction
-
   localparam mode_table_t M_VALUE = m_values();
-  localparam mode_table_t ROWS_VALUE = rows_values();
 
   // FIELD TABLES
+  localparam int FIELD_SIZE = 1 << GF_M;
+  localparam int ORDER = FIELD_SIZE - 1;
   localparam logic [SYND_GF_M_MAX:0] POLY = (SYND_GF_M_MAX + 1)'(GF_POLY);
 
-  typedef logic [NUM_S-1:0][SYND_GF_SIZE_MAX-1:0][SYND_GF_M_MAX-1:0] pow_tables_t;
+  typedef logic [NUM_S-1:0][FIELD_SIZE*GF_M-1:0] pow_tables_t;
 
-  function automatic pow_tables_t pow_tables(int sign);
+  // Entry x of table s is alpha^((2s+1)x). The entries are packed flat, so that a lookup is a
+  // part-select, which Yosys checks far faster than an array index.
+  function automatic pow_tables_t pow_tables();
     pow_tables_t tables;
-    for (int s = 0; s < NUM_S; s++) tables[s] = synd_pow_table(GF_M, GF_POLY, sign * (2 * s + 1));
+    int value;
+    for (int s = 0; s < NUM_S; s++) begin
+      value = 1;
+      for (int x = 0; x < FIELD_SIZE; x++) begin
+        tables[s][x*GF_M+:GF_M] = GF_M'(value);
+        for (int step = 0; step <= 2 * s; step++) begin
+          value = value << 1;
+          if (value[GF_M]) value = value ^ GF_POLY;
+        end
+      end
+    end
     return tables;
   endfunction
 
-  localparam pow_tables_t POW = pow_tables(1);
-  localparam pow_tables_t POW_INV = pow_tables(-1);
+  localparam pow_tables_t POW = pow_tables();
+
+  // Entry [k][s][b] is alpha^b * alpha^(-(2s+1)k), the image of bit b under the row k scale.
+  typedef logic [BEAT_ROWS-1:0][NUM_S-1:0][GF_M-1:0][GF_M-1:0] coef_map_t;
+
+  function automatic coef_map_t coef_maps();
+    coef_map_t maps;
+    synd_gf_t  scale;
+    for (int k = 0; k < BEAT_ROWS; k++) begin
+      for (int s = 0; s < NUM_S; s++) begin
+        scale = synd_gf_t'(POW[s][((ORDER-k%ORDER)%ORDER)*GF_M+:GF_M]);
+        for (int b = 0; b < GF_M; b++) begin
+          maps[k][s][b] = GF_M'(synd_gf_mul(GF_M, POLY, scale, synd_gf_t'(POW[0][b*GF_M+:GF_M])));
+        end
+      end
+    end
+    return maps;
+  endfunction
+
+  localparam coef_map_t COEF_MAP = coef_maps();
 
   // COLUMN COEFFICIENTS
   // Row r0 + k of the beat is at exponent 2m - 2 - r0 - k in the column half.
   logic [GF_M-1:0] column_exponent;
+  logic [NUM_S-1:0][GF_M-1:0] column_power;
   logic [BEAT_ROWS-1:0][NUM_S-1:0][GF_M-1:0] column_coef;
 
   always_comb begin
@@ -83,9 +107,16 @@ module msn_hd_synd_ingest
     for (int v = 0; v < M_NUM; v++) begin
       if (i_m_sel == M_SEL_W'(v)) column_exponent = GF_M'(2 * int'(M_VALUE[v]) - 2) - GF_M'(i_row);
     end
+    for (int s = 0; s < NUM_S; s++) column_power[s] = POW[s][column_exponent*GF_M+:GF_M];
+  end
+
+  always_comb begin
+    column_coef = '0;
     for (int k = 0; k < BEAT_ROWS; k++) begin
       for (int s = 0; s < NUM_S; s++) begin
-        column_coef[k][s] = GF_M'(synd_gf_mul(GF_M, POLY, POW[s][column_exponent], POW_INV[s][k]));
+        for (int b = 0; b < GF_M; b++) begin
+          column_coef[k][s] ^= COEF_MAP[k][s][b] & {GF_M{column_power[s][b]}};
+        end
       end
     end
   end
@@ -132,59 +163,87 @@ module msn_hd_synd_ingest
 
   // ROW UNPACK
   // The reversed copy puts column m-1-c at c, so the row syndrome needs no m-dependent scale.
+  logic [    M_NUM-1:0]            mode_hit;
   logic [BEAT_ROWS-1:0][M_MAX-1:0] rows;
   logic [BEAT_ROWS-1:0][M_MAX-1:0] rows_reversed;
   logic [BEAT_ROWS-1:0]            rows_present;
 
   always_comb begin
-    rows = '0;
-    rows_reversed = '0;
-    rows_present = '0;
-    for (int v = 0; v < M_NUM; v++) begin
-      if (m_sel_r == M_SEL_W'(v)) begin
-        for (int k = 0; k < int'(ROWS_VALUE[v]); k++) begin
-          rows_present[k] = 1'b1;
-          for (int c = 0; c < int'(M_VALUE[v]); c++) begin
-            rows[k][c] = data_r[k*int'(M_VALUE[v])+c];
-            rows_reversed[k][int'(M_VALUE[v])-1-c] = data_r[k*int'(M_VALUE[v])+c];
-          end
+    for (int v = 0; v < M_NUM; v++) mode_hit[v] = m_sel_r == M_SEL_W'(v);
+  end
+
+  for (genvar k = 0; k < BEAT_ROWS; k++) begin : g_row
+    logic [M_NUM-1:0]            present_by_mode;
+    logic [M_NUM-1:0][M_MAX-1:0] row_by_mode;
+    logic [M_NUM-1:0][M_MAX-1:0] reversed_by_mode;
+    logic [M_MAX-1:0]            row;
+    logic [M_MAX-1:0]            reversed;
+
+    for (genvar v = 0; v < M_NUM; v++) begin : g_mode
+      localparam int MW = synd_m_value(M_MAX, M_STEP, M_NUM, v);
+      localparam int KR = synd_rows_per_beat(MW, BEAT_ROWS, BEAT_W);
+
+      if (k < KR) begin : g_used
+        logic [M_MAX-1:0] mode_reversed;
+
+        always_comb begin
+          mode_reversed = '0;
+          for (int c = 0; c < MW; c++) mode_reversed[MW-1-c] = data_r[k*MW+c];
         end
+
+        assign present_by_mode[v] = 1'b1;
+        assign row_by_mode[v] = M_MAX'(data_r[k*MW+:MW]);
+        assign reversed_by_mode[v] = mode_reversed;
+      end else begin : g_unused
+        assign present_by_mode[v] = 1'b0;
+        assign row_by_mode[v] = '0;
+        assign reversed_by_mode[v] = '0;
       end
     end
+
+    always_comb begin
+      row = '0;
+      reversed = '0;
+      for (int v = 0; v < M_NUM; v++) begin
+        row |= row_by_mode[v] & {M_MAX{mode_hit[v]}};
+        reversed |= reversed_by_mode[v] & {M_MAX{mode_hit[v]}};
+      end
+    end
+
+    assign rows[k] = row;
+    assign rows_reversed[k] = reversed;
+    assign rows_present[k] = |(present_by_mode & mode_hit);
   end
 
   // ROW SYNDROMES
-  always_comb begin
-    o_row_synd = '0;
-    for (int k = 0; k < BEAT_ROWS; k++) begin
-      for (int c = 1; c < M_MAX; c++) begin
-        if (rows_reversed[k][c]) begin
-          for (int s = 0; s < NUM_S; s++) begin
-            o_row_synd[k][s*GF_M+:GF_M] = o_row_synd[k][s*GF_M+:GF_M] ^ GF_M'(POW[s][c-1]);
-          end
+  for (genvar k = 0; k < BEAT_ROWS; k++) begin : g_row_synd
+    for (genvar s = 0; s < NUM_S; s++) begin : g_synd
+      always_comb begin
+        o_row_synd[k][s*GF_M+:GF_M] = '0;
+        for (int c = 1; c < M_MAX; c++) begin
+          o_row_synd[k][s*GF_M+:GF_M] ^= POW[s][(c-1)*GF_M+:GF_M] & {GF_M{rows_reversed[k][c]}};
         end
       end
-      o_row_synd[k][SYND_BITS-1] = ^rows_reversed[k];
     end
+
+    assign o_row_synd[k][SYND_BITS-1] = ^rows_reversed[k];
   end
 
   // ROUTING TO INDEX UNITS
-  logic [M_MAX-1:0] row_start;
+  // Row k of the beat lands on index unit row_r + k.
+  for (genvar k = 0; k < BEAT_ROWS; k++) begin : g_route
+    logic [ROW_W:0] row_index;
+    logic           row_valid;
 
-  always_comb begin
-    row_start = '0;
-    row_start[row_r] = valid_r;
-  end
+    assign row_index = (ROW_W + 1)'(row_r) + (ROW_W + 1)'(k);
+    assign row_valid = valid_r && rows_present[k];
 
-  always_comb begin
-    o_row_hit = '0;
-    for (int j = 0; j < M_MAX; j++) begin
-      for (int k = 0; k < BEAT_ROWS; k++) begin
-        if (j >= k) o_row_hit[j][k] = row_start[j-k] & rows_present[k];
-        o_column_bits[j][k] = rows[k][j];
-      end
+    always_comb begin
+      for (int j = 0; j < M_MAX; j++) o_row_hit[j][k] = row_valid && (row_index == (ROW_W + 1)'(j));
     end
   end
+
+  assign o_column_bits = rows;
 
   assign o_valid       = valid_r;
   assign o_slot        = slot_r;

@@ -57,6 +57,7 @@ module msn_hd_syndrome_store
     // CHECK
     input  logic                  i_check_valid,
     input  logic [SLOT_IDX_W-1:0] i_check_pair,
+    input  logic [     NUM_S-1:0] i_check_synd_en,  // S_(2s+1) counts; the parity always does
     output logic                  o_check_valid,
     output logic                  o_check_nonzero
 );
@@ -84,7 +85,7 @@ module msn_hd_syndrome_store
   logic                                           ingest_chain_start;
   logic [     M_MAX-1:0][BEAT_ROWS-1:0]           ingest_row_hit;
   logic [ BEAT_ROWS-1:0][SYND_BITS-1:0]           ingest_row_synd;
-  logic [     M_MAX-1:0][BEAT_ROWS-1:0]           ingest_column_bits;
+  logic [ BEAT_ROWS-1:0][    M_MAX-1:0]           ingest_column_bits;
   logic [ BEAT_ROWS-1:0][    NUM_S-1:0][GF_M-1:0] ingest_column_coef;
 
   msn_hd_synd_ingest #(
@@ -128,8 +129,8 @@ module msn_hd_syndrome_store
   logic                                           commit_next_valid;
   logic [    GROUPS-1:0]                          commit_own_group;
   logic [         E-1:0][SYND_BITS-1:0]           commit_own_synd;
-  logic [     M_MAX-1:0][        E-1:0]           commit_row_hits;
-  logic [     M_MAX-1:0][        E-1:0]           commit_column_hits;
+  logic [         E-1:0][    M_MAX-1:0]           commit_row_hits;
+  logic [         E-1:0][    M_MAX-1:0]           commit_column_hits;
   logic [         E-1:0]                          commit_column_enable;
   logic [     NUM_S-1:0][     GF_M-1:0][GF_M-1:0] commit_row_scale;
   logic [     NUM_S-1:0][     GF_M-1:0][GF_M-1:0] commit_column_scale;
@@ -245,17 +246,27 @@ module msn_hd_syndrome_store
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (read_valid_r) begin
-      for (int e = 0; e < E; e++) begin
-        o_read_synd[e] <= unit_synd[int'(read_group_r)*E+e][read_pair_r];
-      end
+  // Engine e only ever reads indices e, E + e, 2E + e and so on. The group is selected first, so
+  // the simulator copies one index unit per engine instead of selecting a pair in every group.
+  for (genvar e = 0; e < E; e++) begin : g_read
+    logic [SLOTS-1:0][SYND_BITS-1:0] group_unit[GROUPS];
+    logic [SLOTS-1:0][SYND_BITS-1:0] unit;
+
+    always_comb begin
+      for (int g = 0; g < GROUPS; g++) group_unit[g] = unit_synd[g*E+e];
+    end
+
+    assign unit = group_unit[read_group_r];
+
+    always_ff @(posedge i_clk) begin
+      if (read_valid_r) o_read_synd[e] <= unit[read_pair_r];
     end
   end
 
   // CHECK PORT
   logic                  check_valid_r;
   logic [SLOT_IDX_W-1:0] check_pair_r;
+  logic [ SYND_BITS-1:0] check_mask_r;
   logic                  check_index_valid_r;
   logic [     M_MAX-1:0] check_index_nonzero_r;
 
@@ -273,9 +284,19 @@ module msn_hd_syndrome_store
     end
   end
 
+  // Syndromes above S_(2t-1) are not zero in a codeword of a smaller t, so they are masked.
+  always_ff @(posedge i_clk) begin
+    if (i_check_valid) begin
+      for (int s = 0; s < NUM_S; s++) check_mask_r[s*GF_M+:GF_M] <= {GF_M{i_check_synd_en[s]}};
+      check_mask_r[SYND_BITS-1] <= 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (check_valid_r) begin
-      for (int j = 0; j < M_MAX; j++) check_index_nonzero_r[j] <= |unit_synd[j][check_pair_r];
+      for (int j = 0; j < M_MAX; j++) begin
+        check_index_nonzero_r[j] <= |(unit_synd[j][check_pair_r] & check_mask_r);
+      end
     end
     if (check_index_valid_r) o_check_nonzero <= |check_index_nonzero_r;
   end

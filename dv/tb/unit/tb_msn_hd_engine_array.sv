@@ -213,6 +213,7 @@ module tb_msn_hd_engine_array;
       .i_commit_pos        (commit_pos),
       .i_check_valid       (1'b0),
       .i_check_pair        ('0),
+      .i_check_synd_en     ('1),
       .o_check_valid       (check_out_valid),
       .o_check_nonzero     (check_nonzero)
   );

@@ -1,3 +1,6 @@
+// The invariant checker is compiled with the testbench, because the unit build takes one file.
+`include "dv/tb/msn_tb_synd_invariant.sv"
+
 module tb_msn_hd_syndrome_store #(
     parameter int GF_M = 10,
     parameter int GF_POLY = 'h409,
@@ -26,10 +29,30 @@ module tb_msn_hd_syndrome_store #(
 
   // REFERENCE FIELD
   // Built here from the polynomial by repeated multiplication by alpha, independent of rtl/.
-  int exp_table[ORDER];
+  int exp_table[  ORDER];
+  int log_table[ORDER+1];
 
   function automatic int alpha_pow(int k, int exponent);
     return exp_table[(k*exponent)%ORDER];
+  endfunction
+
+  function automatic int gf_mul(int a, int b);
+    if (a == 0 || b == 0) return 0;
+    return exp_table[(log_table[a]+log_table[b])%ORDER];
+  endfunction
+
+  function automatic int gf_div(int a, int b);
+    if (a == 0) return 0;
+    return exp_table[(log_table[a]-log_table[b]+ORDER)%ORDER];
+  endfunction
+
+  // S_1 to S_(2t-1) and the parity count in the uncorrectable check of a pair of strength t.
+  function automatic synd_t check_mask(int t);
+    synd_t mask;
+    mask = '0;
+    mask[SYND_BITS-1] = 1'b1;
+    for (int s = 0; s < t; s++) mask[s*GF_M+:GF_M] = '1;
+    return mask;
   endfunction
 
   function automatic synd_t bit_synd(int exponent);
@@ -70,6 +93,7 @@ module tb_msn_hd_syndrome_store #(
   logic [         E-1:0][    T_MAX-1:0][POS_W-1:0] commit_pos;
   logic                                            check_valid;
   logic [SLOT_IDX_W-1:0]                           check_pair;
+  logic [     NUM_S-1:0]                           check_synd_en;
   logic                                            check_out_valid;
   logic                                            check_nonzero;
 
@@ -112,8 +136,57 @@ module tb_msn_hd_syndrome_store #(
       .i_commit_pos        (commit_pos),
       .i_check_valid       (check_valid),
       .i_check_pair        (check_pair),
+      .i_check_synd_en     (check_synd_en),
       .o_check_valid       (check_out_valid),
       .o_check_nonzero     (check_nonzero)
+  );
+
+  // INVARIANT CHECKER
+  // The checker that is bound into the decoder runs here on every seed. A pair entry keeps its
+  // rows in the window slot of the same number.
+  msn_tb_synd_invariant #(
+      .GF_M     (GF_M),
+      .GF_POLY  (GF_POLY),
+      .M_MAX    (M_MAX),
+      .M_NUM    (M_NUM),
+      .M_STEP   (M_STEP),
+      .E        (E),
+      .T_MAX    (T_MAX),
+      .PAIRS    (SLOTS),
+      .WIN_SLOTS(SLOTS),
+      .BEAT_ROWS(BEAT_ROWS),
+      .BEAT_W   (BEAT_W),
+      .ENABLE   (1'b1)
+  ) u_invariant (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_ingest_valid     (ingest_valid),
+      .i_ingest_slot      (ingest_slot),
+      .i_ingest_entry     (ingest_slot),
+      .i_ingest_next_entry(ingest_next_slot),
+      .i_ingest_first     (ingest_first),
+      .i_ingest_clear     (ingest_chain_start),
+      .i_ingest_m_sel     (ingest_m_sel),
+      .i_ingest_row       (ingest_row),
+      .i_ingest_data      (ingest_data),
+      .i_commit_valid     (commit_valid),
+      .i_commit_pair      (commit_pair),
+      .i_commit_prev      (commit_prev),
+      .i_commit_prev_valid(commit_prev_valid),
+      .i_commit_next      (commit_next),
+      .i_commit_next_valid(commit_next_valid),
+      .i_commit_slot      (commit_pair),
+      .i_commit_prev_slot (commit_prev),
+      .i_commit_first     (commit_first),
+      .i_commit_m_sel     (commit_m_sel),
+      .i_commit_flip_valid(commit_flip_valid),
+      .i_commit_pos       (commit_pos),
+      .i_check_valid      (check_valid),
+      .i_check_pair       (check_pair),
+      .i_check_synd_en    (check_synd_en),
+      .i_check_done       (check_out_valid),
+      .i_check_nonzero    (check_nonzero),
+      .i_stored           (dut.unit_synd)
   );
 
   initial clk = 1'b0;
@@ -129,6 +202,7 @@ module tb_msn_hd_syndrome_store #(
   bit row_done[2][SLOTS];
   bit pair_init[2][SLOTS];
   int pair_m[2][SLOTS];
+  int pair_t[2][SLOTS];
 
   logic [M_MAX-1:0] blk[SLOTS][M_MAX];  // landed bits, row r at blk[x][r]
   int blk_m[SLOTS];
@@ -156,6 +230,7 @@ module tb_msn_hd_syndrome_store #(
     bit first;
     bit chain_start;
     int m_sel;
+    int t;
     int row;
     logic [BEAT_W-1:0] data;
     bit last;
@@ -179,6 +254,7 @@ module tb_msn_hd_syndrome_store #(
         col_src[copy][op.slot] = -1;
         pair_init[copy][op.slot] = 1'b1;
         pair_m[copy][op.slot] = m;
+        pair_t[copy][op.slot] = op.t;
       end
       for (int p = 0; p < SLOTS; p++) begin
         if (p != op.next_slot && col_src[copy][p] == op.slot) pair_init[copy][p] = 1'b0;
@@ -188,6 +264,7 @@ module tb_msn_hd_syndrome_store #(
       col_src[copy][op.next_slot] = op.slot;
       pair_init[copy][op.next_slot] = 1'b1;
       pair_m[copy][op.next_slot] = m;
+      pair_t[copy][op.next_slot] = op.t;
     end
     if (op.last) row_done[copy][op.slot] = 1'b1;
   endfunction
@@ -268,6 +345,8 @@ module tb_msn_hd_syndrome_store #(
   int count_reads;
   int count_checks;
   int count_check_nonzero;
+  int count_mask_passed;  // zero only because of the mask
+  int count_mask_failed;  // nonzero only in syndromes above S_3
   int count_blocks[M_NUM];
 
   // STIMULUS STATE
@@ -281,7 +360,22 @@ module tb_msn_hd_syndrome_store #(
   bit arrive_first;
   bit arrive_chain;
   bit arrive_zero;  // block of zeros, so that some pairs have zero syndromes
+  int arrive_t;
   int last_m_sel;
+
+  // CODEWORD PHASE
+  // A zero chain-start block whose components then receive flips that form codewords of the
+  // t = 2 code. Its pair must pass a check at t = 2 and fail one at t = 3 or 4.
+  localparam int CODEWORD_CYCLES = 1500;
+  localparam int CODEWORD_T = 2;
+  localparam int CODEWORD_WEIGHT = 2 * CODEWORD_T + 1;
+
+  bit codeword_phase;
+  bit codeword_started;
+  int codeword_slot;
+  int codeword_group;
+  int codeword_pos[E][$];  // flips still to commit, by engine
+  int count_codewords;
 
   function automatic int rand_range(int n);
     return int'($urandom_range(n - 1, 0));
@@ -299,16 +393,27 @@ module tb_msn_hd_syndrome_store #(
       arrive_next = perm[(arrivals+1)%SLOTS];
       arrive_row = 0;
       arrive_first = 1'b1;
-      arrive_chain = arrivals == 0 || rand_range(4) == 0;
+      if (codeword_phase && codeword_started) begin
+        arriving = 1'b0;
+        return op;
+      end
+      arrive_chain = arrivals == 0 || rand_range(4) == 0 || codeword_phase;
       arrive_m_sel = last_m_sel;
       if (arrive_chain) begin
         // a new chain takes the block size seen least so far
         for (int v = 0; v < M_NUM; v++) begin
           if (count_blocks[v] < count_blocks[arrive_m_sel]) arrive_m_sel = v;
         end
+        arrive_t = 2 + rand_range(T_MAX - 1);
       end
       arrive_zero = rand_range(3) == 0;
-      last_m_sel  = arrive_m_sel;
+      if (codeword_phase) begin
+        codeword_started = 1'b1;
+        codeword_slot = arrive_slot;
+        arrive_zero = 1'b1;
+        arrive_t = CODEWORD_T;
+      end
+      last_m_sel = arrive_m_sel;
     end
     if (rand_range(10) < 3) return op;
     m = m_of(arrive_m_sel);
@@ -318,6 +423,7 @@ module tb_msn_hd_syndrome_store #(
     op.first = arrive_first;
     op.chain_start = arrive_chain;
     op.m_sel = arrive_m_sel;
+    op.t = arrive_t;
     op.row = arrive_row;
     for (int i = 0; i < BEAT_W; i++) begin
       if (i % 32 == 0) word = $urandom();
@@ -339,6 +445,102 @@ module tb_msn_hd_syndrome_store #(
     return op;
   endfunction
 
+  // Exponents of distinct row-half bits whose S_1 and S_3 cancel: three at random and the two
+  // roots of z^2 + A z + (B + A^3) / A, where A and B are S_1 and S_3 of the three.
+  function automatic void codeword_exponents(int m, output int exponents[CODEWORD_WEIGHT]);
+    int a;
+    int b;
+    int product;
+    int z;
+    int roots[$];
+    bit clash;
+    for (int attempt = 0; attempt < 100000; attempt++) begin
+      for (int i = 0; i < 3; i++) exponents[i] = rand_range(m - 1);
+      if (exponents[0] == exponents[1] || exponents[0] == exponents[2]
+          || exponents[1] == exponents[2]) begin
+        continue;
+      end
+      a = 0;
+      b = 0;
+      for (int i = 0; i < 3; i++) begin
+        a ^= alpha_pow(1, exponents[i]);
+        b ^= alpha_pow(3, exponents[i]);
+      end
+      if (a == 0) continue;
+      product = gf_div(b ^ gf_mul(a, gf_mul(a, a)), a);
+      roots.delete();
+      for (int y = 0; y < m - 1; y++) begin
+        z = exp_table[y];
+        if ((gf_mul(z, z) ^ gf_mul(a, z) ^ product) == 0) roots.push_back(y);
+      end
+      if (roots.size() != 2) continue;
+      clash = 1'b0;
+      for (int i = 0; i < 3; i++) begin
+        if (roots[0] == exponents[i] || roots[1] == exponents[i]) clash = 1'b1;
+      end
+      if (clash) continue;
+      exponents[3] = roots[0];
+      exponents[4] = roots[1];
+      return;
+    end
+    $fatal(1, "no codeword found at m = %0d", m);
+  endfunction
+
+  task automatic drive_codeword_commit(op_c op);
+    int b;
+    int m;
+    int next;
+    int exponents[CODEWORD_WEIGHT];
+    bit pending;
+    synd_t sum;
+    b = codeword_slot;
+    if (!codeword_started || !(pair_init[NOW][b] && row_live[NOW][b] && row_done[NOW][b])) return;
+    if (rand_range(10) < 4) return;
+    m = pair_m[NOW][b];
+    pending = 1'b0;
+    for (int e = 0; e < E; e++) if (codeword_pos[e].size() != 0) pending = 1'b1;
+    if (!pending) begin
+      codeword_group = rand_range(m / E);
+      for (int e = 0; e < E; e++) begin
+        if (rand_range(2) == 0) continue;
+        codeword_exponents(m, exponents);
+        sum = bit_synd(-1);
+        for (int i = 0; i < CODEWORD_WEIGHT; i++) sum ^= bit_synd(exponents[i]);
+        if ((sum & check_mask(CODEWORD_T)) != '0 || (sum & check_mask(CODEWORD_T + 1)) == '0) begin
+          $fatal(1, "codeword construction failed: %h", sum);
+        end
+        for (int i = 0; i < CODEWORD_WEIGHT; i++) begin
+          codeword_pos[e].push_back(2 * m - 2 - exponents[i]);
+        end
+        codeword_pos[e].push_back(2 * m - 1);
+        codeword_pos[e].shuffle();
+        count_codewords++;
+      end
+    end
+    next = -1;
+    for (int p = 0; p < SLOTS; p++) if (pair_init[NOW][p] && col_src[NOW][p] == b) next = p;
+    commit_valid = 1'b1;
+    commit_pair = SLOT_IDX_W'(b);
+    commit_first = ROW_W'(codeword_group * E);
+    commit_m_sel = M_SEL_W'((m - M_MAX) / M_STEP + M_NUM - 1);
+    commit_prev_valid = 1'b0;
+    commit_prev = SLOT_IDX_W'((b + 1) % SLOTS);
+    commit_next_valid = next >= 0;
+    commit_next = SLOT_IDX_W'(next >= 0 ? next : (b + 2) % SLOTS);
+    for (int e = 0; e < E; e++) begin
+      for (int t = 0; t < T_MAX && codeword_pos[e].size() != 0; t++) begin
+        commit_flip_valid[e][t] = 1'b1;
+        commit_pos[e][t] = POS_W'(codeword_pos[e][0]);
+        op.toggle_slot.push_back(b);
+        op.toggle_row.push_back(codeword_group * E + e);
+        op.toggle_col.push_back(codeword_pos[e].pop_front() - m);
+        count_own++;
+      end
+    end
+    op.commit = 1'b1;
+    count_commits++;
+  endtask
+
   task automatic drive_commit(op_c op);
     int eligible[$];
     int b;
@@ -353,6 +555,10 @@ module tb_msn_hd_syndrome_store #(
     commit_valid = 1'b0;
     commit_flip_valid = '0;
     commit_pos = '0;
+    if (codeword_phase) begin
+      drive_codeword_commit(op);
+      return;
+    end
     if (rand_range(10) < 4) return;
     for (int p = 0; p < SLOTS; p++) begin
       if (pair_init[NOW][p] && row_live[NOW][p] && row_done[NOW][p]) eligible.push_back(p);
@@ -421,6 +627,7 @@ module tb_msn_hd_syndrome_store #(
   bit read_issue_valid[4];
   bit check_issue_valid[4];
   int check_issue_pair[4];
+  int check_issue_t[4];
   bit check_expect_valid[4];
   bit check_expect_known[4];
   bit check_expect[4];
@@ -428,6 +635,7 @@ module tb_msn_hd_syndrome_store #(
   // MAIN LOOP
   int seed;
   int cycles;
+  longint total;
   longint watchdog;
 
   initial begin
@@ -438,12 +646,16 @@ module tb_msn_hd_syndrome_store #(
     synd_t got;
     synd_t want;
     bit any;
+    bit any_full;
+    bit any_low;
+    synd_t mask;
     int min_blocks;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 4000;
     void'($urandom(seed));
-    watchdog = longint'(cycles) + 100;
+    total = longint'(cycles) + CODEWORD_CYCLES;
+    watchdog = total + 100;
 
     exp_table[0] = 1;
     for (int i = 1; i < ORDER; i++) begin
@@ -453,6 +665,12 @@ module tb_msn_hd_syndrome_store #(
     for (int i = 1; i < ORDER; i++) begin
       if (exp_table[i] == 1) $fatal(1, "polynomial 0x%0h is not primitive", GF_POLY);
     end
+    log_table[0] = 0;
+    for (int i = 0; i < ORDER; i++) log_table[exp_table[i]] = i;
+    codeword_phase = 1'b0;
+    codeword_started = 1'b0;
+    codeword_slot = 0;
+    codeword_group = 0;
 
     for (int p = 0; p < SLOTS; p++) begin
       perm[p]  = p;
@@ -463,6 +681,7 @@ module tb_msn_hd_syndrome_store #(
         row_done[copy][p] = 1'b0;
         pair_init[copy][p] = 1'b0;
         pair_m[copy][p] = M_MAX;
+        pair_t[copy][p] = 2;
       end
       for (int r = 0; r < M_MAX; r++) begin
         blk[p][r] = '0;
@@ -507,10 +726,11 @@ module tb_msn_hd_syndrome_store #(
     commit_pos = '0;
     check_valid = 1'b0;
     check_pair = '0;
+    check_synd_en = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    for (cycle = 0; cycle < longint'(cycles) + 4; cycle++) begin
+    for (cycle = 0; cycle < total + 4; cycle++) begin
       @(negedge clk);
       index = int'(cycle % 4);
 
@@ -571,15 +791,24 @@ module tb_msn_hd_syndrome_store #(
       check_expect_valid[index] = check_issue_valid[(index+3)%4];
       if (check_issue_valid[(index+3)%4]) begin
         check_expect_known[index] = pair_init[LANDED][check_issue_pair[(index+3)%4]];
+        mask = check_mask(check_issue_t[(index+3)%4]);
         any = 1'b0;
+        any_full = 1'b0;
+        any_low = 1'b0;
         for (int j = 0; j < M_MAX; j++) begin
-          if (expected(check_issue_pair[(index+3)%4], j) != '0) any = 1'b1;
+          want = expected(check_issue_pair[(index+3)%4], j);
+          if ((want & mask) != '0) any = 1'b1;
+          if (want != '0) any_full = 1'b1;
+          if ((want & check_mask(CODEWORD_T)) != '0) any_low = 1'b1;
         end
         check_expect[index] = any;
+        if (check_expect_known[index] && !any && any_full) count_mask_passed++;
+        if (check_expect_known[index] && any && !any_low) count_mask_failed++;
       end
 
       // new stimulus
-      if (cycle < longint'(cycles)) begin
+      codeword_phase = cycle >= longint'(cycles);
+      if (cycle < total) begin
         op = make_beat();
         apply_control(NOW, op);
         drive_commit(op);
@@ -599,7 +828,7 @@ module tb_msn_hd_syndrome_store #(
       end
       in_flight.push_back(op);
 
-      read_issue_valid[index] = cycle < longint'(cycles) && rand_range(2) == 0;
+      read_issue_valid[index] = cycle < total && rand_range(2) == 0;
       read_valid = read_issue_valid[index];
       if (read_valid) begin
         read_issue_pair[index] = rand_range(SLOTS);
@@ -607,11 +836,17 @@ module tb_msn_hd_syndrome_store #(
         read_pair = SLOT_IDX_W'(read_issue_pair[index]);
         read_first = ROW_W'(read_issue_group[index] * E);
       end
-      check_issue_valid[index] = cycle < longint'(cycles) && rand_range(3) == 0;
+      check_issue_valid[index] = cycle < total && rand_range(3) == 0;
       check_valid = check_issue_valid[index];
       if (check_valid) begin
         check_issue_pair[index] = rand_range(SLOTS);
+        check_issue_t[index] = pair_t[NOW][check_issue_pair[index]];
+        if (codeword_started && rand_range(2) == 0) begin
+          check_issue_pair[index] = codeword_slot;
+          check_issue_t[index] = 2 + rand_range(T_MAX - 1);
+        end
         check_pair = SLOT_IDX_W'(check_issue_pair[index]);
+        for (int s = 0; s < NUM_S; s++) check_synd_en[s] = s < check_issue_t[index];
       end
     end
 
@@ -625,9 +860,12 @@ module tb_msn_hd_syndrome_store #(
     end
     $display("parity-only %0d compares %0d reads %0d checks %0d (nonzero %0d)", count_parity_only,
              count_compares, count_reads, count_checks, count_check_nonzero);
+    $display("codewords %0d checks passed by the mask %0d failed above S_3 %0d", count_codewords,
+             count_mask_passed, count_mask_failed);
     if (count_chains < 2 || count_cross_next == 0 || count_cross_prev == 0
         || count_cross_skipped == 0 || count_parity_only == 0 || count_reads == 0
         || count_checks == 0 || count_check_nonzero == 0 || count_check_nonzero == count_checks
+        || count_codewords == 0 || count_mask_passed == 0 || count_mask_failed == 0
         || min_blocks == 0) begin
       $fatal(1, "stimulus missed a case, raise +cycles");
     end
