@@ -13,8 +13,8 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal --x-assign uniq
 
 SD_F := rtl/msn_fec_sd.f
 # Units of the SD build, ahead of its top level
-SD_UNITS := msn_sd_encoder
-SD_UNIT_TESTS := tb_msn_sd_encoder
+SD_UNITS := msn_sd_encoder msn_sd_engine
+SD_UNIT_TESTS := tb_msn_sd_encoder tb_msn_sd_engine
 UNIT_TESTS := $(filter-out $(SD_UNIT_TESTS),$(basename $(notdir $(wildcard dv/tb/unit/tb_*.sv))))
 
 .PHONY: all lint elab test unit top longrun model mutants mutants-draw synth pnr clean
@@ -64,6 +64,18 @@ $(BUILD)/unit/tb_msn_sd_encoder/run.ok: dv/tb/unit/tb_msn_sd_encoder.sv $(wildca
 	$(BUILD)/unit/tb_msn_sd_encoder/Vtb_msn_sd_encoder +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
 	  +vectors=$(BUILD)/unit/tb_msn_sd_encoder/vectors | tee $(BUILD)/unit/tb_msn_sd_encoder/run.log
 	grep -q "^TEST PASSED" $(BUILD)/unit/tb_msn_sd_encoder/run.log
+	touch $@
+
+# The SD engine reads lines that the decoder model has decoded.
+$(BUILD)/unit/tb_msn_sd_engine/run.ok: dv/tb/unit/tb_msn_sd_engine.sv $(wildcard rtl/*.sv) $(SD_F) \
+    dv/model/gen_sd_engine_vectors.py dv/model/msn_sd_decoder_model.py dv/model/msn_sd_channel.py
+	mkdir -p $(BUILD)/unit/tb_msn_sd_engine
+	$(PYTHON) dv/model/gen_sd_engine_vectors.py --out $(BUILD)/unit/tb_msn_sd_engine/vectors
+	$(VERILATOR_SIM) -f $(SD_F) $< --top-module tb_msn_sd_engine -Mdir $(BUILD)/unit/tb_msn_sd_engine \
+	  > $(BUILD)/unit/tb_msn_sd_engine/build.log
+	$(BUILD)/unit/tb_msn_sd_engine/Vtb_msn_sd_engine +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
+	  +vectors=$(BUILD)/unit/tb_msn_sd_engine/vectors | tee $(BUILD)/unit/tb_msn_sd_engine/run.log
+	grep -q "^TEST PASSED" $(BUILD)/unit/tb_msn_sd_engine/run.log
 	touch $@
 
 $(BUILD)/unit/%/run.ok: dv/tb/unit/%.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F)
