@@ -9,6 +9,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 
+# The transmit gearbox indexes a constant table of beat length masks, which Yosys infers as a
+# ROM of 15,360 bits and then maps to logic.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export CORNER = WC

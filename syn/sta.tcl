@@ -1,0 +1,67 @@
+foreach lib $env(STA_LIBS) {
+  read_liberty $lib
+}
+read_verilog $env(STA_NETLIST)
+link_design $env(DESIGN_NAME)
+read_sdc $env(SDC_FILE)
+
+# The reset net is a single unbuffered input until placement repairs its fanout,
+# so it is left out here and timed by the layout flow.
+set_false_path -from [get_ports i_rst_n]
+
+# SUMMARY LINE
+proc register_name { pin } {
+  regsub {\$_[A-Z0-9_]+_/(CLK|D)$} [get_full_name $pin] "" name
+  return $name
+}
+
+set std_cells 0
+foreach cell [get_cells -hierarchical *] {
+  if { [get_property $cell is_hierarchical] == 0
+       && ![string match fake* [get_property $cell ref_name]] } {
+    incr std_cells
+  }
+}
+set macros [get_cells -hierarchical -filter "ref_name =~ fake*" *]
+set flops 0
+foreach cell [all_registers -edge_triggered -cells] {
+  if { ![string match fake* [get_property $cell ref_name]] } {
+    incr flops
+  }
+}
+set path_end [lindex [find_timing_paths -path_delay max -sort_by_slack] 0]
+set pins [[$path_end path] pins]
+set levels 0
+foreach pin $pins {
+  if { [$pin is_driver] && ![$pin is_top_level_port] } {
+    incr levels
+  }
+}
+# A register path begins at the clock port, so its start is the register and its own
+# output is not a logic level.
+set start_pin [lindex $pins end]
+if { [get_full_name $start_pin] eq "i_clk" } {
+  set start_pin [lindex $pins end-1]
+  incr levels -1
+}
+set slack_ps [format %.0f [expr { [$path_end slack] * 1e12 }]]
+set start_name [register_name $start_pin]
+set end_name [register_name [$path_end pin]]
+
+# Port budgets are estimates, so the worst internal path is reported as well.
+set internal_end [lindex [find_timing_paths -path_delay max -sort_by_slack \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins]] 0]
+if { $internal_end eq "" } {
+  set internal_ps none
+} else {
+  set internal_ps [format %.0f [expr { [$internal_end slack] * 1e12 }]]
+}
+
+puts [format "SUMMARY %s cells=%d flops=%d macros=%d slack_ps=%s internal_ps=%s levels=%d start=%s end=%s" \
+  $env(DESIGN_NAME) $std_cells $flops [llength $macros] $slack_ps $internal_ps \
+  $levels $start_name $end_name]
+
+# PATH DETAIL
+report_checks -path_delay max -group_path_count 5 -fields {fanout slew cap}
+report_tns
+report_wns

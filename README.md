@@ -94,6 +94,53 @@ Top-level tests build with `ENGINES=16`.
 | SD throughput | 200 Gb/s | not measured: SD build not built | |
 | Clock | 450 MHz on ASAP7 | not measured: `make synth` and `make pnr` were not run | `make synth`, `make pnr` |
 
+## Synthesis
+
+`make synth` synthesizes each unit on its own with the Yosys step of the OpenROAD
+flow (`read_slang`, `syn/config.mk`) and times the netlist with OpenSTA at the ASAP7
+slow corner (RVT, SS) against a 2,220 ps clock. Clocks are ideal, and inputs and
+outputs each take 30% of the period (`syn/constraint.sdc`). The reset input is left
+out because its net is buffered only at placement. RAM wrappers map to
+`fakeregfile_128x64` macros, which are timed from their liberty model. Units take
+their product parameters (E = 64). Each unit leaves `timing.rpt` in
+`build/syn/<unit>/`, and `build/syn/summary.txt` has one line per unit. The run
+takes over an hour, half of it in the encoder.
+
+| Unit | Cells | Flops | Macros | Worst slack (ps) | Worst path | Levels | Worst register-to-register slack (ps) |
+|---|---:|---:|---:|---:|---|---:|---:|
+| `msn_regs` | 3,314 | 166 | 0 | 464 | `i_paddr` to `o_prdata` | 10 | 1,678 |
+| `msn_perf_mon` | 10,245 | 2,321 | 0 | 1,455 | `o_snapshot` register to port | 0 | 1,514 |
+| `msn_tx_ingress` | 104,523 | 11,312 | 64 | 377 | `wr_ptr_r` to bank read enable | 11 | 377 |
+| `msn_frame_builder` | 176,649 | 19,797 | 0 | 443 | `i_head_valid` to `o_pop` | 10 | 1,099 |
+| `msn_hd_encoder` | 802,896 | 59,017 | 0 | 544 | `i_coded_ready` to `o_beat_ready` | 9 | 1,463 |
+| `msn_tx_gearbox` | 93,175 | 14,567 | 0 | 824 | `i_srst` to `o_beat_ready` | 2 | 1,685 |
+| `msn_rx_aligner` | 123,534 | 10,894 | 0 | 973 | `i_len_update` to `u_ctrl/target_r` | 15 | 1,382 |
+| `msn_rx_deframer` | 133,389 | 15,158 | 0 | 829 | `i_frame_pos` to `u_tracker.drain_confirmed_r` | 16 | 867 |
+| `msn_rx_egress` | 141,404 | 12,227 | 34 | 728 | `u_fifo/read_ptr_r` to bank read enable | 11 | 728 |
+| `msn_hd_engine` | 25,466 | 1,078 | 0 | 560 | `i_synd` to `u_locator/sigma2_r` | 22 | 777 |
+| `msn_hd_scheduler` | 6,488 | 862 | 0 | 385 | `i_beat` to `o_ingest_clear` | 13 | 978 |
+
+Cells are standard cells. Every unit above meets 450 MHz before placement. Some
+figures deserve a note:
+
+- The encoder stall enable (`i_coded_ready`) reaches all 59,017 flops through a
+  buffer tree of about ten levels and arrives with 839 ps of slack. Wire delay
+  after placement will take part of that margin.
+- The tightest internal paths are the FIFO read enables into the macros
+  (`msn_tx_ingress`, `msn_rx_egress`), the header decoder result in the deframer
+  (`u_hdr_decoder/o_ok`, 867 ps) and the root-to-position stage of the engine
+  (777 ps).
+- Some handshakes pass through units combinationally. The encoder passes
+  `i_coded_ready` to `o_beat_ready`, and the frame builder passes `i_head_valid`
+  to `o_pop`, which goes on into the ingress queue. Added up from the unit
+  reports, the longer of these chains takes about 1.1 ns, well inside the period,
+  but only a top-level run checks it.
+
+The engine array, syndrome store, window and the full HD top are not in the table.
+At E = 64 the engine array was still in elaboration after 20 minutes, the window
+passed 8 GB in technology mapping, and the syndrome store and the top are larger,
+so `UNITS` leaves them out. They run when named in `UNITS`.
+
 ## Notes
 
 - The HD top instantiates no decoder yet, so `ENGINES` only sets the receive
