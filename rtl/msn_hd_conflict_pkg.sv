@@ -2,12 +2,12 @@
 package msn_hd_conflict_pkg;
 
   import msn_pkg::ROW_W;
+  import msn_pkg::DECODE_LATENCY;
   import msn_hd_engine_pkg::pos_t;
   import msn_hd_engine_pkg::HD_ENGINE_LATENCY;
 
   // TIMING
   // Ages count cycles from issue. A slot issued in cycle i is at age a in cycle i + a.
-  localparam int DECODE_LATENCY = 16;  // L_D
   localparam int READ_LATENCY = 2;  // store read request to syndromes
   localparam int RESULT_AGE = READ_LATENCY + HD_ENGINE_LATENCY;
   localparam int FLIP_AGE = RESULT_AGE + 1;

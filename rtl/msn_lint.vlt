@@ -4,4 +4,3 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/msn_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/msn_gf_tables_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/msn_hd_engine_pkg.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/msn_hd_conflict_pkg.sv"

@@ -1,0 +1,336 @@
+// HD decoder: scheduler, syndrome store, window store and engine array between deframer and egress.
+module msn_hd_decoder
+  import msn_pkg::*;
+  import msn_hd_sched_pkg::*;
+#(
+    parameter int E = 64
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_srst,
+
+    // ALIGNER
+    input logic i_frame_start,
+    input logic i_sync,
+    input logic i_loss,
+
+    // RECEIVED BLOCKS
+    input logic i_beat_valid,
+    input logic [BEAT_W-1:0] i_beat_data,
+    input rx_beat_t i_beat,
+    input logic i_beat_hdr_err,
+    input logic [LATENCY_W-1:0] i_beat_stamp,  // line cycle of the first bit of the arriving block
+
+    // CONFIGURATION
+    input  logic [WINDOW_W-1:0]               i_cfg_window,
+    input  logic [   NUM_M-1:0][PASSES_W-1:0] i_cfg_passes,
+    output logic                              o_cfg_wait,
+
+    // DECODED BLOCKS
+    output logic                     o_beat_valid,
+    output logic     [   BEAT_W-1:0] o_beat_data,
+    output rx_beat_t                 o_beat,
+    output logic                     o_beat_hdr_err,
+    output logic     [LATENCY_W-1:0] o_beat_stamp,    // of the block whose first beat leaves
+
+    // COUNTER EVENTS
+    output logic [CNT_ADD_W-1:0] o_corr_ones,
+    output logic [CNT_ADD_W-1:0] o_corr_zeros,
+    output logic                 o_uncorrectable,
+    output logic [CNT_ADD_W-1:0] o_decode_drop,
+    output logic                 o_lof_frame
+);
+
+  localparam int POS_W = ROW_W + 1;
+  localparam int M_SEL_W = $clog2(NUM_M);
+
+  // The stores hold no state that survives a receive soft reset.
+  logic store_rst_n;
+
+  assign store_rst_n = i_rst_n && !i_srst;
+
+  // SCHEDULER
+  logic                  ingest_valid;
+  win_slot_t             ingest_slot;
+  pair_id_t              ingest_entry;
+  pair_id_t              ingest_next_entry;
+  logic                  ingest_first;
+  logic                  ingest_clear;
+  logic                  issue_valid;
+  pair_id_t              issue_pair;
+  pair_id_t              issue_prev;
+  logic                  issue_prev_valid;
+  pair_id_t              issue_next;
+  logic                  issue_next_valid;
+  win_slot_t             issue_slot;
+  win_slot_t             issue_prev_slot;
+  logic      [ROW_W-1:0] issue_first;
+  m_sel_e                issue_m_sel;
+  t_sel_e                issue_t_sel;
+  logic                  issue_zero_column;
+  logic                  issue_final_column;
+  logic                  check_valid;
+  pair_id_t              check_pair;
+  logic      [T_MAX-1:0] check_synd_en;
+  logic                  check_done;
+  logic                  check_nonzero;
+  logic                  out_start;
+  win_slot_t             out_slot;
+  mode_t                 out_mode;
+  logic                  out_uncorrectable;
+  logic                  discard;
+  win_slot_t             discard_slot;
+
+  msn_hd_scheduler #(
+      .E(E)
+  ) u_scheduler (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_srst              (i_srst),
+      .i_frame_start       (i_frame_start),
+      .i_sync              (i_sync),
+      .i_loss              (i_loss),
+      .i_beat_valid        (i_beat_valid),
+      .i_beat              (i_beat),
+      .i_beat_hdr_err      (i_beat_hdr_err),
+      .i_beat_stamp        (i_beat_stamp),
+      .i_cfg_window        (i_cfg_window),
+      .i_cfg_passes        (i_cfg_passes),
+      .o_cfg_wait          (o_cfg_wait),
+      .o_ingest_valid      (ingest_valid),
+      .o_ingest_slot       (ingest_slot),
+      .o_ingest_entry      (ingest_entry),
+      .o_ingest_next_entry (ingest_next_entry),
+      .o_ingest_first      (ingest_first),
+      .o_ingest_clear      (ingest_clear),
+      .o_issue_valid       (issue_valid),
+      .o_issue_pair        (issue_pair),
+      .o_issue_prev        (issue_prev),
+      .o_issue_prev_valid  (issue_prev_valid),
+      .o_issue_next        (issue_next),
+      .o_issue_next_valid  (issue_next_valid),
+      .o_issue_slot        (issue_slot),
+      .o_issue_prev_slot   (issue_prev_slot),
+      .o_issue_first       (issue_first),
+      .o_issue_m_sel       (issue_m_sel),
+      .o_issue_t_sel       (issue_t_sel),
+      .o_issue_zero_column (issue_zero_column),
+      .o_issue_final_column(issue_final_column),
+      .o_check_valid       (check_valid),
+      .o_check_pair        (check_pair),
+      .o_check_synd_en     (check_synd_en),
+      .i_check_valid       (check_done),
+      .i_check_nonzero     (check_nonzero),
+      .o_out_start         (out_start),
+      .o_out_slot          (out_slot),
+      .o_out_mode          (out_mode),
+      .o_out_uncorrectable (out_uncorrectable),
+      .i_out_valid         (o_beat_valid),
+      .i_out_beat          (o_beat),
+      .o_out_hdr_err       (o_beat_hdr_err),
+      .o_out_stamp         (o_beat_stamp),
+      .o_discard           (discard),
+      .o_discard_slot      (discard_slot),
+      .o_lof_frame         (o_lof_frame)
+  );
+
+  // SYNDROME STORE
+  logic                                         synd_valid;
+  logic      [    E-1:0][SYND_W-1:0]            synd;
+  logic                                         commit_valid;
+  pair_id_t                                     commit_pair;
+  pair_id_t                                     commit_prev;
+  logic                                         commit_prev_valid;
+  pair_id_t                                     commit_next;
+  logic                                         commit_next_valid;
+  logic                                         store_next_valid;
+  win_slot_t                                    commit_slot;
+  win_slot_t                                    commit_prev_slot;
+  logic      [ROW_W-1:0]                        commit_first;
+  m_sel_e                                       commit_m_sel;
+  logic      [    E-1:0][ T_MAX-1:0]            commit_flip_valid;
+  logic      [    E-1:0][ T_MAX-1:0][POS_W-1:0] commit_pos;
+
+  msn_hd_syndrome_store #(
+      .E    (E),
+      .SLOTS(PAIR_ENTRIES)
+  ) u_store (
+      .i_clk               (i_clk),
+      .i_rst_n             (store_rst_n),
+      .i_ingest_valid      (ingest_valid),
+      .i_ingest_slot       (ingest_entry),
+      .i_ingest_next_slot  (ingest_next_entry),
+      .i_ingest_first      (ingest_first),
+      .i_ingest_chain_start(ingest_clear),
+      .i_ingest_m_sel      (M_SEL_W'(i_beat.mode.m_sel)),
+      .i_ingest_row        (i_beat.row),
+      .i_ingest_data       (i_beat_data),
+      .i_read_valid        (issue_valid),
+      .i_read_pair         (issue_pair),
+      .i_read_first        (issue_first),
+      .o_read_valid        (synd_valid),
+      .o_read_synd         (synd),
+      .i_commit_valid      (commit_valid),
+      .i_commit_pair       (commit_pair),
+      .i_commit_first      (commit_first),
+      .i_commit_m_sel      (M_SEL_W'(commit_m_sel)),
+      .i_commit_prev       (commit_prev),
+      .i_commit_prev_valid (commit_prev_valid),
+      .i_commit_next       (commit_next),
+      .i_commit_next_valid (store_next_valid),
+      .i_commit_flip_valid (commit_flip_valid),
+      .i_commit_pos        (commit_pos),
+      .i_check_valid       (check_valid),
+      .i_check_pair        (check_pair),
+      .i_check_synd_en     (check_synd_en),
+      .o_check_valid       (check_done),
+      .o_check_nonzero     (check_nonzero)
+  );
+
+  // ENGINE ARRAY
+  msn_hd_engine_array #(
+      .E    (E),
+      .PAIRS(PAIR_ENTRIES),
+      .SLOTS(WIN_SLOTS)
+  ) u_engines (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_flush             (i_srst),
+      .i_issue_valid       (issue_valid),
+      .i_issue_pair        (issue_pair),
+      .i_issue_prev        (issue_prev),
+      .i_issue_prev_valid  (issue_prev_valid),
+      .i_issue_next        (issue_next),
+      .i_issue_next_valid  (issue_next_valid),
+      .i_issue_slot        (issue_slot),
+      .i_issue_prev_slot   (issue_prev_slot),
+      .i_issue_first       (issue_first),
+      .i_issue_m_sel       (issue_m_sel),
+      .i_issue_t_sel       (issue_t_sel),
+      .i_issue_zero_column (issue_zero_column),
+      .i_issue_final_column(issue_final_column),
+      .i_synd_valid        (synd_valid),
+      .i_synd              (synd),
+      .o_commit_valid      (commit_valid),
+      .o_commit_pair       (commit_pair),
+      .o_commit_prev       (commit_prev),
+      .o_commit_prev_valid (commit_prev_valid),
+      .o_commit_next       (commit_next),
+      .o_commit_next_valid (commit_next_valid),
+      .o_commit_slot       (commit_slot),
+      .o_commit_prev_slot  (commit_prev_slot),
+      .o_commit_first      (commit_first),
+      .o_commit_m_sel      (commit_m_sel),
+      .o_commit_flip_valid (commit_flip_valid),
+      .o_commit_pos        (commit_pos),
+      .o_drop_count        (o_decode_drop)
+  );
+
+  // CHAIN RESTART
+  // A block that does not link clears the entry in which its predecessor's columns were being
+  // collected. Row-half crossings of decodes issued before the pair table saw the clear would land
+  // in the new block's rows, so they are dropped at the store for L_D + 2 cycles after it.
+  localparam int RESTART_SPAN = DECODE_LATENCY + 2;
+  localparam int RESTART_W = $clog2(RESTART_SPAN + 1);
+
+  logic                     restart;
+  logic                     restart_hit;
+  logic     [RESTART_W-1:0] restart_wait_r;
+  pair_id_t                 restart_entry_r;
+
+  assign restart = ingest_valid && ingest_first && ingest_clear;
+
+  always_ff @(posedge i_clk) begin
+    if (!store_rst_n) begin
+      restart_wait_r <= '0;
+    end else if (restart) begin
+      restart_wait_r <= RESTART_W'(RESTART_SPAN);
+    end else if (restart_wait_r != '0) begin
+      restart_wait_r <= restart_wait_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (restart) restart_entry_r <= ingest_entry;
+  end
+
+  always_comb begin
+    restart_hit = (restart && commit_next == ingest_entry)
+        || (restart_wait_r != '0 && commit_next == restart_entry_r);
+    store_next_valid = commit_next_valid && !restart_hit;
+  end
+
+  // WINDOW STORE
+  logic                 out_busy;
+  logic                 corr_valid;
+  // Counts are added per beat, so the block boundary of the counts is not needed.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                 corr_last;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [CNT_ADD_W-1:0] corr_ones;
+  logic [CNT_ADD_W-1:0] corr_zeros;
+
+  msn_hd_window #(
+      .M_MAX(M_MAX),
+      .E    (E),
+      .SLOTS(WIN_SLOTS)
+  ) u_window (
+      .i_clk              (i_clk),
+      .i_rst_n            (store_rst_n),
+      .i_ingest_valid     (ingest_valid),
+      .i_ingest_beat      (i_beat),
+      .i_ingest_data      (i_beat_data),
+      .i_ingest_slot      (ingest_slot),
+      .i_commit_valid     (commit_valid),
+      .i_commit_pair      (commit_slot),
+      .i_commit_prev      (commit_prev_slot),
+      .i_commit_first     (commit_first),
+      .i_commit_flip_valid(commit_flip_valid),
+      .i_commit_pos       (commit_pos),
+      .i_out_start        (out_start),
+      .i_out_slot         (out_slot),
+      .i_out_mode         (out_mode),
+      .i_out_uncorrectable(out_uncorrectable),
+      .i_discard          (discard),
+      .i_discard_slot     (discard_slot),
+      .o_out_busy         (out_busy),
+      .o_out_valid        (o_beat_valid),
+      .o_out_beat         (o_beat),
+      .o_out_data         (o_beat_data),
+      .o_corr_valid       (corr_valid),
+      .o_corr_last        (corr_last),
+      .o_corr_ones        (corr_ones),
+      .o_corr_zeros       (corr_zeros)
+  );
+
+  // COUNTER EVENTS
+  assign o_corr_ones = corr_valid ? corr_ones : '0;
+  assign o_corr_zeros = corr_valid ? corr_zeros : '0;
+  assign o_uncorrectable = o_beat_valid && o_beat.last && o_beat.uncorrectable;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  win_slot_t out_active_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (out_start) out_active_slot_r <= out_slot;
+  end
+
+  a_read_with_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) synd_valid == $past(
+      issue_valid, 2
+  ))
+  else $error("store read out of step with the issue");
+
+  a_commit_slots_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+                   commit_valid |-> commit_slot != commit_prev_slot)
+  else $error("commit with the same slot for the pair and its predecessor");
+
+  a_discard_idle_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+                   discard |-> !commit_valid && !(out_busy && discard_slot == out_active_slot_r))
+  else $error("discard of slot %0d while it is in use", discard_slot);
+`endif
+
+endmodule
