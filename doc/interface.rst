@@ -744,9 +744,42 @@ With ``TX_CFG.PRBS_EN`` applied, each data slot carries the next 1024 bits of
 the sequence ``q_n = q_(n-31) XOR q_(n-28)`` (polynomial x^31 + x^28 + 1),
 ``q_0 .. q_30`` all 1 after the transmit path leaves reset. Bit b of the k-th
 PRBS word is ``q_(1024k + b)``. The sequence runs on across frames and is
-not restarted by a mode change. The receive checker loads 31 received bits,
-then predicts each following bit and counts every mismatch in
-``CNT_PRBS_ERR``. It reloads after 64 consecutive words with errors.
+not restarted by a mode change.
+
+With ``RX_CFG.PRBS_CHK_EN`` applied, the receive checker takes every word of
+the client stream (every cycle with ``o_rx_tvalid`` high, whatever
+``o_rx_tuser`` is). The client still receives the words. The checker needs no
+frame or word position, because it locks from the payload itself, and it
+works the same way in both builds. It runs as follows:
+
+* The first word taken after ``i_rst_n``, after ``CTRL.RX_SRST``, after the
+  active ``PRBS_CHK_EN`` changes to 1, or after a reload is the load word. It
+  is not checked, and its bits 993 to 1023 become the checker state (31
+  consecutive bits of the sequence).
+* Every later word is predicted from the state by the recurrence, bit 0
+  first. The predicted bits, not the received ones, are fed back, so one bit
+  error on the line counts once. Each bit in which the received word differs
+  from the prediction adds one to ``CNT_PRBS_ERR``. The mismatches of one word
+  (0 to 1024) are added in one cycle, and a word with mismatches sets
+  ``IRQ_STATUS.PRBS_ERROR``.
+* A checked word without mismatches sets ``STATUS.PRBS_LOCK``. A word with
+  mismatches leaves it as it is, unless it is the 64th consecutive checked
+  word with mismatches. That word is still counted, and then the checker
+  clears ``PRBS_LOCK`` and takes the next word as a new load word. If
+  ``PRBS_LOCK`` was set, the reload also sets ``IRQ_STATUS.PRBS_LOSS``.
+
+The state advances by one word per word taken, so gaps between client words
+do not matter. A stream that does not continue the sequence, such as a load
+word with an error in its last 31 bits or a stream that lost words, counts
+about half of its bits as errors until the reload. Errors in bits 0 to 992 of
+a load word are not counted.
+
+Clearing ``PRBS_CHK_EN`` or setting ``CTRL.RX_SRST`` stops the checker from
+taking words. Words it has already taken are still checked and counted, and
+then it returns to loading with ``PRBS_LOCK`` clear and without
+``PRBS_LOSS``. ``i_rst_n`` discards the words still in the checker. A
+word's mismatches reach the counter input five cycles after the word is on
+the client port, and ``PRBS_LOCK`` follows the word three cycles after it.
 
 Mode change
 ~~~~~~~~~~~
@@ -1007,7 +1040,11 @@ c(L), where frame L+1 is the frame at which the loss is declared. When the
 line stops without a loss, the last period issues all its slots. Once the last block received before
 the loss has left, the window is empty and the period timer stops. It starts
 again with the first block after sync returns, and the skipped frames count in
-``CNT_LOF_FRAMES``.
+``CNT_LOF_FRAMES``. One count is added at the start of every flywheel period
+in which no block enters the window, from the loss until a block opens a new
+window. While the window is empty the flywheel step still marks these periods,
+although no slot issues. An RX soft reset ends the count, and a loss before
+the first window after a reset or an RX soft reset adds none.
 
 A mode change starts an empty window. When the first block of the new mode
 arrives, the drain blocks of the old mode that are still in the window are
@@ -1032,6 +1069,12 @@ The output bit is the received bit XOR every committed flip. A corrected one
 is a received 1 that was flipped, and a corrected zero a received 0 that was
 flipped. Both count over information and parity bits in ``CNT_CORR_ONES`` and
 ``CNT_CORR_ZEROS``.
+
+``LATENCY`` is updated with the first client word of every block that carries
+payload, so a block with a payload count of 0 leaves it unchanged. The first
+line bit of a block is frame bit 128, and the count runs from the cycle in
+which the line word holding it is accepted to the cycle in which the first
+word is presented at ``o_rx_tdata``.
 
 Block b is uncorrectable when, in cycle P(b+W-1) + L_D of the period in
 which it is block 0, any row component of its own pair or any column
@@ -1078,8 +1121,8 @@ and write-only registers. Reserved bits read 0.
      - 1:0 ``RX_STATE`` (0 hunt, 1 presync, 2 sync), 3:2 ``RX_ROTATION``
        (0, 90, 180, 270 degrees), 4 ``TX_COMMIT_PENDING``, 5
        ``RX_COMMIT_PENDING``, 6 ``TX_DRAIN``, 7 ``RX_CFG_WAIT``, 13:8
-       ``RX_MODE``, 14 ``RX_MODE_VALID``, 21:16 ``TX_MODE`` (mode of the frame
-       being sent, updated at each frame start)
+       ``RX_MODE``, 14 ``RX_MODE_VALID``, 15 ``PRBS_LOCK``, 21:16 ``TX_MODE``
+       (mode of the frame being sent, updated at each frame start)
    * - 0x00C
      - ``IRQ_STATUS``
      - W1C
@@ -1087,7 +1130,8 @@ and write-only registers. Reserved bits read 0.
      - 0 ``TX_CFG_APPLIED``, 1 ``TX_CFG_REJECTED``, 2 ``RX_CFG_APPLIED``, 3
        ``RX_CFG_REJECTED``, 4 ``SYNC``, 5 ``LOF``, 6 ``LOM``, 7
        ``HDR_ERROR``, 8 ``UNCORRECTABLE``, 9 ``TX_UNDERRUN``, 10
-       ``SD_OVERRUN``, 11 ``PRBS_ERROR``, 12 ``RX_MODE_CHANGE``
+       ``SD_OVERRUN``, 11 ``PRBS_ERROR``, 12 ``RX_MODE_CHANGE``, 13
+       ``PRBS_LOSS``
    * - 0x010
      - ``IRQ_ENABLE``
      - RW

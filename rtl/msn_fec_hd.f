@@ -11,6 +11,7 @@ rtl/msn_tx_hdr_encoder.sv
 rtl/msn_tx_scrambler.sv
 rtl/msn_tx_scrambler_step.sv
 rtl/msn_tx_prbs.sv
+rtl/msn_prbs_checker.sv
 rtl/msn_frame_row_mapper.sv
 rtl/msn_frame_beat_queue.sv
 rtl/msn_frame_beat_pipe.sv
@@ -56,4 +57,12 @@ rtl/msn_hd_window_data.sv
 rtl/msn_hd_window_band.sv
 rtl/msn_hd_window_out.sv
 rtl/msn_hd_window.sv
+rtl/msn_hd_sched_pkg.sv
+rtl/msn_hd_sched_timer.sv
+rtl/msn_hd_sched_blocks.sv
+rtl/msn_hd_sched_slots.sv
+rtl/msn_hd_sched_output.sv
+rtl/msn_hd_scheduler.sv
+rtl/msn_hd_decoder.sv
+rtl/msn_rx_latency.sv
 rtl/msn_fec_hd.sv

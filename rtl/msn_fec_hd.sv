@@ -40,7 +40,7 @@ module msn_fec_hd
   tx_cfg_t                                        tx_active;
   logic                                           tx_pending;
   logic                                           tx_apply;
-  // Shadow sets are for software only. Window, passes and PRBS check wait for the decoder and checker.
+  // Shadow sets are for software only, and some active fields have no user in the HD build.
   /* verilator lint_off UNUSEDSIGNAL */
   tx_cfg_t                                        tx_shadow;
   rx_cfg_t                                        rx_active;
@@ -90,6 +90,19 @@ module msn_fec_hd
   logic         [      BEAT_W-1:0]                block_data;
   rx_beat_t                                       block_beat;
   logic                                           block_hdr_err;
+  logic                                           decoded_valid;
+  logic         [      BEAT_W-1:0]                decoded_data;
+  rx_beat_t                                       decoded_beat;
+  logic                                           decoded_hdr_err;
+  logic         [   LATENCY_W-1:0]                block_stamp;
+  logic         [   LATENCY_W-1:0]                decoded_stamp;
+  logic         [   LATENCY_W-1:0]                latency;
+  logic                                           rx_cfg_wait;
+  logic         [   CNT_ADD_W-1:0]                corr_ones_add;
+  logic         [   CNT_ADD_W-1:0]                corr_zeros_add;
+  logic         [   CNT_ADD_W-1:0]                decode_drop_add;
+  logic                                           uncorrectable_block;
+  logic                                           lof_frame;
   logic                                           hdr_err;
   logic                                           lom;
   logic                                           rx_mode_change;
@@ -99,12 +112,15 @@ module msn_fec_hd
   logic                                           rx_block_out;
   logic                                           rx_block_uncorrectable;
   logic         [             3:0]                bip_err_add;
-  // Payload words feed the PRBS31 checker, which is not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic         [    CLIENT_W-1:0]                payload_word;
   logic                                           payload_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [             8:0]                egress_level;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic         [   CNT_ADD_W-1:0]                prbs_err_add;
+  logic                                           prbs_error;
+  logic                                           prbs_lock;
+  logic                                           prbs_lock_loss;
   logic         [            31:0]                rx_oh_user;
   logic         [            15:0]                rx_oh_status;
 
@@ -134,16 +150,17 @@ module msn_fec_hd
       .o_rx_shadow    (rx_shadow),
       .o_rx_pending   (rx_pending),
       .i_rx_apply     (rx_apply),
-      .i_rx_cfg_wait  (1'b0),
+      .i_rx_cfg_wait  (rx_cfg_wait),
       .i_rx_state     (align_state),
       .i_rx_rotation  (align_rotation),
       .i_tx_drain     (tx_drain),
       .i_tx_line_mode (tx_line_mode),
       .i_rx_mode      (rx_mode),
       .i_rx_mode_valid(rx_mode_valid),
+      .i_prbs_lock    (prbs_lock),
       .i_rx_oh_user   (rx_oh_user),
       .i_rx_oh_status (rx_oh_status),
-      .i_latency      (16'd0),
+      .i_latency      (latency),
       .i_irq_set      (irq_set),
       .o_irq          (o_irq),
       .o_snapshot     (snapshot),
@@ -161,9 +178,15 @@ module msn_fec_hd
   // COUNTER EVENTS
   always_comb begin
     cnt_add                  = '0;
+    cnt_add[CNT_CORR_ONES]   = corr_ones_add;
+    cnt_add[CNT_CORR_ZEROS]  = corr_zeros_add;
+    cnt_add[CNT_UNCORR]      = CNT_ADD_W'(uncorrectable_block);
+    cnt_add[CNT_LOF_FRAMES]  = CNT_ADD_W'(lof_frame);
+    cnt_add[CNT_DECODE_DROP] = decode_drop_add;
     cnt_add[CNT_LOF]         = CNT_ADD_W'(align_loss);
     cnt_add[CNT_LOM]         = CNT_ADD_W'(lom);
     cnt_add[CNT_HDR_ERR]     = CNT_ADD_W'(hdr_err);
+    cnt_add[CNT_PRBS_ERR]    = prbs_err_add;
     cnt_add[CNT_BIP_ERR]     = CNT_ADD_W'(bip_err_add);
     cnt_add[CNT_TX_UNDERRUN] = CNT_ADD_W'(tx_underrun);
     cnt_add[CNT_TX_FRAMES]   = CNT_ADD_W'(tx_frame_start);
@@ -181,6 +204,8 @@ module msn_fec_hd
     irq_set[IRQ_UNCORRECTABLE]  = rx_block_uncorrectable;
     irq_set[IRQ_TX_UNDERRUN]    = tx_underrun;
     irq_set[IRQ_RX_MODE_CHANGE] = rx_mode_change;
+    irq_set[IRQ_PRBS_ERROR]     = prbs_error;
+    irq_set[IRQ_PRBS_LOSS]      = prbs_lock_loss;
   end
 
   // RECEIVE CONFIGURATION APPLY
@@ -313,15 +338,43 @@ module msn_fec_hd
       .o_rx_mode_valid(rx_mode_valid)
   );
 
-  // The HD decoder is not in the path yet, so blocks go to the egress as received.
-  msn_rx_egress u_rx_egress (
+  msn_hd_decoder #(
+      .E(ENGINES)
+  ) u_hd_decoder (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_srst         (rx_srst),
+      .i_frame_start  (align_frame_start),
+      .i_sync         (align_sync),
+      .i_loss         (align_loss),
       .i_beat_valid   (block_valid),
       .i_beat_data    (block_data),
       .i_beat         (block_beat),
       .i_beat_hdr_err (block_hdr_err),
+      .i_beat_stamp   (block_stamp),
+      .i_cfg_window   (rx_active.window),
+      .i_cfg_passes   (rx_active.passes),
+      .o_cfg_wait     (rx_cfg_wait),
+      .o_beat_valid   (decoded_valid),
+      .o_beat_data    (decoded_data),
+      .o_beat         (decoded_beat),
+      .o_beat_hdr_err (decoded_hdr_err),
+      .o_beat_stamp   (decoded_stamp),
+      .o_corr_ones    (corr_ones_add),
+      .o_corr_zeros   (corr_zeros_add),
+      .o_uncorrectable(uncorrectable_block),
+      .o_decode_drop  (decode_drop_add),
+      .o_lof_frame    (lof_frame)
+  );
+
+  msn_rx_egress u_rx_egress (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_srst         (rx_srst),
+      .i_beat_valid   (decoded_valid),
+      .i_beat_data    (decoded_data),
+      .i_beat         (decoded_beat),
+      .i_beat_hdr_err (decoded_hdr_err),
       .o_rx_tdata     (o_rx_tdata),
       .o_rx_tvalid    (o_rx_tvalid),
       .o_rx_tuser     (o_rx_tuser),
@@ -335,7 +388,37 @@ module msn_fec_hd
       .o_fifo_level   (egress_level)
   );
 
-  assign rx_block_uncorrectable = block_valid && block_beat.last && block_beat.uncorrectable;
+  assign rx_block_uncorrectable = uncorrectable_block;
+
+  msn_rx_latency u_rx_latency (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_srst       (rx_srst),
+      .i_valid      (align_valid),
+      .i_frame_start(align_frame_start),
+      .i_frame_pos  (align_frame_pos),
+      .o_block_stamp(block_stamp),
+      .i_out_first  (decoded_valid && decoded_beat.first),
+      .i_out_stamp  (decoded_stamp),
+      .i_block_out  (rx_block_out),
+      .i_block_count(rx_oh_status[SLOT_W-1:0]),
+      .i_word_out   (rx_word_out),
+      .o_latency    (latency)
+  );
+
+  // PRBS31 CHECK
+  msn_prbs_checker u_prbs_checker (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_srst     (rx_srst),
+      .i_enable   (rx_active.prbs_check_en),
+      .i_valid    (payload_valid),
+      .i_word     (payload_word),
+      .o_err_add  (prbs_err_add),
+      .o_error    (prbs_error),
+      .o_lock     (prbs_lock),
+      .o_lock_loss(prbs_lock_loss)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS

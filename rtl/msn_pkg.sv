@@ -34,6 +34,7 @@ package msn_pkg;
   localparam int ROW_W = 9;  // row or column index inside a block
   localparam int T_MIN = 2;
   localparam int T_MAX = 4;
+  localparam int DECODE_LATENCY = 16;  // L_D, issue to commit of a decoder slot
   localparam int BCH_PAR_MAX = GF_M * T_MAX;
   localparam int PAR_MAX = BCH_PAR_MAX + 1;
   localparam int SYND_W = GF_M * T_MAX + 1;  // S1, S3, S5, S7 and overall parity
@@ -156,6 +157,9 @@ package msn_pkg;
     logic [WINDOW_W-1:0]            window;
   } rx_cfg_t;
 
+  // RECEIVE LATENCY
+  localparam int LATENCY_W = 16;
+
   // COUNTERS
   localparam int CNT_W = 64;
   localparam int CNT_ADD_W = 16;
@@ -181,7 +185,7 @@ package msn_pkg;
   } cnt_index_e;
 
   // INTERRUPT STATUS BITS
-  localparam int IRQ_NUM = 13;
+  localparam int IRQ_NUM = 14;
 
   typedef enum int unsigned {
     IRQ_TX_CFG_APPLIED  = 0,
@@ -196,7 +200,8 @@ package msn_pkg;
     IRQ_TX_UNDERRUN     = 9,
     IRQ_SD_OVERRUN      = 10,
     IRQ_PRBS_ERROR      = 11,
-    IRQ_RX_MODE_CHANGE  = 12
+    IRQ_RX_MODE_CHANGE  = 12,
+    IRQ_PRBS_LOSS       = 13
   } irq_index_e;
 
   // RECEIVE ALIGNER STATES

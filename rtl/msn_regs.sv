@@ -40,6 +40,7 @@ module msn_regs
     input  mode_t                                      i_tx_line_mode,
     input  mode_t                                      i_rx_mode,
     input  logic                                       i_rx_mode_valid,
+    input  logic                                       i_prbs_lock,
     input  logic         [            31:0]            i_rx_oh_user,
     input  logic         [            15:0]            i_rx_oh_status,
     input  logic         [            15:0]            i_latency,
@@ -209,6 +210,7 @@ module msn_regs
         read_data[7] = i_rx_cfg_wait;
         read_data[13:8] = i_rx_mode;
         read_data[14] = i_rx_mode_valid;
+        read_data[15] = i_prbs_lock;
         read_data[21:16] = i_tx_line_mode;
       end
       ADDR_IRQ_STATUS: read_data[IRQ_NUM-1:0] = irq_status_r;

@@ -47,7 +47,7 @@ module tb_msn_regs;
   };
   localparam logic [31:0] RW_MASK[RW_NUM] = '{
       32'h0000_0003,
-      32'h0000_1FFF,
+      32'h0000_3FFF,
       32'h0000_013F,
       32'hFFFF_FFFF,
       32'h0000_F10F,
@@ -127,6 +127,7 @@ module tb_msn_regs;
   mode_t tx_line_mode;
   mode_t rx_mode;
   logic rx_mode_valid;
+  logic prbs_lock;
   logic [31:0] rx_oh_user;
   logic [15:0] rx_oh_status;
   logic [15:0] latency;
@@ -180,6 +181,7 @@ module tb_msn_regs;
         .i_tx_line_mode (tx_line_mode),
         .i_rx_mode      (rx_mode),
         .i_rx_mode_valid(rx_mode_valid),
+        .i_prbs_lock    (prbs_lock),
         .i_rx_oh_user   (rx_oh_user),
         .i_rx_oh_status (rx_oh_status),
         .i_latency      (latency),
@@ -361,6 +363,7 @@ module tb_msn_regs;
     value[7] = rx_cfg_wait;
     value[13:8] = rx_mode;
     value[14] = rx_mode_valid;
+    value[15] = prbs_lock;
     value[21:16] = tx_line_mode;
     return value;
   endfunction
@@ -373,6 +376,7 @@ module tb_msn_regs;
     tx_line_mode = mode_t'(6'($urandom));
     rx_mode = mode_t'(6'($urandom));
     rx_mode_valid = 1'($urandom);
+    prbs_lock = 1'($urandom);
     rx_oh_user = $urandom;
     rx_oh_status = 16'($urandom);
     latency = 16'($urandom);
@@ -545,7 +549,7 @@ module tb_msn_regs;
     write_reg(A_IRQ_STATUS, 32'h0000_0030);
     expected[5:4] = '0;
     check_read(A_IRQ_STATUS, 32'(expected), 2);
-    write_reg(A_IRQ_ENABLE, 32'h0000_1FFF);
+    write_reg(A_IRQ_ENABLE, 32'h0000_3FFF);
     for (int d = 0; d < 2; d++) begin
       expect_bit(irq[d], 1'b1, "irq with bits left");
     end
@@ -1040,7 +1044,7 @@ module tb_msn_regs;
 
   task automatic test_reset_in_access();
     write_reg(A_CTRL, 32'h3);
-    write_reg(A_IRQ_ENABLE, 32'h1FFF);
+    write_reg(A_IRQ_ENABLE, 32'h3FFF);
     write_reg(A_TX_CFG, 32'h0000_0110);
     write_reg(A_TX_COMMIT, 32'h1);
     pulse(tx_apply);
@@ -1187,6 +1191,7 @@ module tb_msn_regs;
     tx_line_mode = MODE_RESET;
     rx_mode = mode_t'(6'h0);
     rx_mode_valid = 1'b0;
+    prbs_lock = 1'b0;
     rx_oh_user = '0;
     rx_oh_status = '0;
     latency = '0;
