@@ -6,8 +6,8 @@ ENGINES ?= 16
 
 HD_F := rtl/msn_fec_hd.f
 HD_TOP := msn_fec_hd
-# Units built ahead of the decoder integration, linted on their own
-LINT_UNITS := msn_hd_engine msn_hd_engine_array msn_hd_window msn_hd_syndrome_store
+# Units built ahead of their integration, linted on their own
+LINT_UNITS :=
 
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS)
 
@@ -17,7 +17,7 @@ SD_UNITS := msn_sd_encoder msn_sd_engine
 SD_UNIT_TESTS := tb_msn_sd_encoder tb_msn_sd_engine
 UNIT_TESTS := $(filter-out $(SD_UNIT_TESTS),$(basename $(notdir $(wildcard dv/tb/unit/tb_*.sv))))
 
-.PHONY: all lint elab test unit top longrun model mutants mutants-draw synth pnr clean
+.PHONY: all lint elab test unit top test64 regs-header longrun model mutants mutants-draw synth pnr clean
 
 all: lint test elab
 
@@ -35,9 +35,13 @@ lint:
 	done
 
 # ELABORATION CHECKS
+# The HD top elaborates with 16 engines, which takes 10 GB and 5 minutes. With 64 it passed 9 GB before
+# the end of opt_expr. The engine count repeats one structure, so the checks see every kind of net.
+ELAB_ENGINES ?= 16
+
 elab:
 	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/hd.log -p "read_slang -D SYNTHESIS -f $(HD_F) --top $(HD_TOP); \
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/hd.log -p "read_slang -D SYNTHESIS -f $(HD_F) --top $(HD_TOP) -G ENGINES=$(ELAB_ENGINES); \
 	  hierarchy -check -top $(HD_TOP); proc; flatten; opt_clean; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	for unit in $(SD_UNITS); do \
@@ -47,7 +51,7 @@ elab:
 	done
 
 # TESTS
-test: model unit top
+test: model unit top regs-header
 
 model:
 	$(PYTHON) -m pytest -q dv/model
@@ -88,15 +92,31 @@ $(BUILD)/unit/%/run.ok: dv/tb/unit/%.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F)
 top: $(BUILD)/top/Vtb_msn_fec_hd $(BUILD)/cases/done
 	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top --cases $(BUILD)/cases --jobs $(JOBS) dv/tests/tests.txt
 
+# Tests that need 64 engines, outside CI: the build needs more than 5.5 GB in Verilator alone and was
+# stopped by the memory limit when it ran beside the other builds.
+test64: $(BUILD)/top/Vtb_msn_fec_hd $(BUILD)/top64/Vtb_msn_fec_hd $(BUILD)/cases/done
+	$(PYTHON) dv/run_tests.py --sim $< --sim64 $(BUILD)/top64/Vtb_msn_fec_hd --build $(BUILD)/top64 \
+	  --cases $(BUILD)/cases --jobs 2 dv/tests/tests64.txt
+
 # Receive cases too large to commit
-$(BUILD)/cases/done: dv/model/gen_cases.py dv/model/msn_model.py
+$(BUILD)/cases/done: dv/model/gen_cases.py dv/model/msn_model.py dv/model/msn_hd_decoder_model.py
 	mkdir -p $(BUILD)/cases
 	$(PYTHON) dv/model/gen_cases.py --build-time --out $(BUILD)/cases
 	touch $@
 
-$(BUILD)/top/Vtb_msn_fec_hd: $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv) $(HD_F)
+TB_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh) $(HD_F) dv/tb/tb.f
+
+$(BUILD)/top/Vtb_msn_fec_hd: $(TB_SOURCES)
 	mkdir -p $(BUILD)/top
 	$(VERILATOR_SIM) -f $(HD_F) -f dv/tb/tb.f --top-module tb_msn_fec_hd -GENGINES=$(ENGINES) -Mdir $(BUILD)/top > $(BUILD)/top/build.log
+
+$(BUILD)/top64/Vtb_msn_fec_hd: $(TB_SOURCES)
+	mkdir -p $(BUILD)/top64
+	$(VERILATOR_SIM) -f $(HD_F) -f dv/tb/tb.f --top-module tb_msn_fec_hd -GENGINES=64 -Mdir $(BUILD)/top64 > $(BUILD)/top64/build.log
+
+# REGISTER HEADER
+regs-header:
+	$(PYTHON) dv/tests/regs_header/check_regs_header.py --build $(BUILD)/regs_header
 
 # LONG RUN (outside CI)
 # Loopback at the error rate of rx_loopback_ber, the highest at which the test list locks, with

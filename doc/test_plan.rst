@@ -12,7 +12,9 @@ All tests are self-checking, use fixed seeds, run with assertions on and start
 from a random initial state (``+verilator+rand+reset+2``). Every testbench has
 a cycle watchdog that fails the test. ``make test`` runs the model self-tests,
 the unit tests and the top-level tests. Top-level tests build with
-``ENGINES=16``.
+``ENGINES=16``. A test that needs the product's 64 engines carries
+``+engines=64`` in the list and runs on a second build (``build/top64``). The
+testbench stops such a test on a build with another engine count.
 
 Reference model
 ---------------
@@ -31,7 +33,16 @@ every m and t.
   syndrome of every component with galois.
 * ``gen_cases.py`` writes receive stimulus and the expected client output
   into ``dv/tests/cases/`` (small cases, committed) and into the build folder
-  (large cases, made at test time).
+  (large cases, made at test time). Every case runs on for W + 1 frames after
+  its last checked block, so that the window outputs it.
+* ``msn_hd_decoder_model.py`` is the decoder model: window, schedule,
+  engines, commits, the conflict record, output time and the counters.
+  ``check_dec.py`` replays the receive line dump of a test (``+rx_dump``)
+  through it and compares every client word, ``o_rx_tuser``, the counters
+  read over APB at the end, and that every block's first word leaves at the
+  same delay after its output start (per mode and first data slot). It checks
+  every decode that the model makes against galois and prints the decode drop
+  rate (drops over decodes, DR-11).
 
 Unit testbenches
 ----------------
@@ -136,7 +147,61 @@ by ``check_tx.py``.
      - model-generated line streams played into the receiver: clean frames,
        the alignment word straddling two words under 270 degrees, start
        offsets at the word boundaries, loss after five bad words and not four,
-       header errors, bit slip
+       header errors, bit slip; the cases without a loss are also checked by
+       ``check_dec.py``
+   * - ``rx_latency*``
+     - the same latency for every frame of a mode (per first data slot), at
+       most (W + 1) T + 256, and ``LATENCY`` equal to the measured value
+       (DR-13), at m = 512, t = 2 and m = 256, t = 4
+
+Decoder tests
+-------------
+
+Each decoder test dumps the receive line and is checked by ``check_dec.py``.
+Error tests run with ``+rx_model_only``, so the model is the only check of the
+output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it checks
+   * - ``dec_512_2_clean``
+     - 100 error-free frames at m = 512, t = 2, also against the words sent
+   * - ``dec_<m>_<t>_<rate>``
+     - 100 frames at three bit error rates for m = 256/t = 4 (2e-3, 6e-3,
+       1e-2), m = 384/t = 3 (1e-3, 3e-3, 6e-3) and m = 512/t = 2 (3e-4, 1e-3,
+       2e-3). The highest rate of each mode lies above the correction
+       threshold of the 16-engine build, so uncorrectable blocks occur.
+   * - ``dec_dr1_256_4``
+     - m = 256, W = 5, 3 passes at E = 64 with line errors (DR-1)
+   * - ``dec_dr5_320_3``
+     - m = 320, W = 5, 4 passes at E = 64 with line errors, and the
+       stored-syndrome invariant checked against the window data at every
+       block and commit (``+synd_check``, DR-5)
+   * - ``dec_dr2_flight``, ``dec_dr2_same``
+     - a decode of one pair and a decode of the crossing pair claim the same
+       bit while both are in flight, and in the case where the read falls in
+       the cycle of the other decode's commit; the bit flips once and the
+       later decode is dropped (DR-2, E = 64)
+   * - ``dec_miscorrect``
+     - a pair 1 decode miscorrects a bit of the outgoing block; the flip is
+       discarded and the decode's other flips commit (E = 64)
+   * - ``dec_dr10_slip``
+     - bit slip with blocks in the window: blocks before the slip leave at
+       the normal delay and no pair spans the gap (DR-10).
+       ``CNT_LOF_FRAMES`` is not predicted by the model and is only printed.
+   * - ``dec_srst``
+     - a burst of line errors at 2e-2 makes blocks uncorrectable, and
+       ``RX_SRST`` is written while their words come out; an APB read and a
+       client beat in the first cycle after the release; the dump restarts at
+       the release and the model checks everything after it
+
+The directed cases are error patterns kept in ``gen_cases.py``. The DR-2
+patterns were found by a seeded search over the model, and the miscorrection
+pattern is seeded random errors at 1e-2 in two blocks. At generation the
+model trace must show the rule being reached, or the case is not written.
 
 Long run
 --------
@@ -182,8 +247,8 @@ about 2e-18 losses per frame at 2e-2.
 Planned tests
 -------------
 
-These tests wait for the HD scheduler, engine array and commit path. Each
-rule is already in the specification.
+These tests wait for the HD decoder in the receive path or for a testbench
+checker. Each rule is already in the specification.
 
 .. list-table::
    :header-rows: 1
@@ -205,22 +270,6 @@ rule is already in the specification.
      - m = 512, W = 7, far-end restart at m = 256 without a drain: no old
        block is overwritten, skipped frames count in ``CNT_LOF_FRAMES``
        (R2-4).
-   * - ``rx_dr1_passes``
-     - m = 256, W = 5, 3 passes at E = 64, components with t errors, output
-       and counters equal to the model (DR-1).
-   * - ``rx_same_bit``
-     - a row and a column decoder claim the same bit in neighbouring slots
-       and in the same-cycle read case; the bit flips once (DR-2).
-   * - ``rx_invariant_320``
-     - m = 320, W = 5, 4 passes at E = 64 with the stored-syndrome invariant
-       checked against the window data (DR-5).
-   * - ``rx_slip_window``
-     - bit slip with blocks in the window, blocks before the slip output at
-       normal latency and no pair across the gap (DR-10).
-   * - ``rx_decode_<mode>_<rate>``
-     - 100 frames at each of three error rates for m = 256/t = 4,
-       m = 384/t = 3 and m = 512/t = 2, output and counters bit for bit
-       against the model.
 
 Mutants
 -------

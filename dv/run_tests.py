@@ -30,12 +30,20 @@ def load_known(path):
     return known
 
 
-def run_test(test, sim, build, cases):
+def engines_of(test):
+    return next((int(arg.split("=", 1)[1]) for arg in test[3] if arg.startswith("+engines=")),
+                None)
+
+
+def run_test(test, sims, build, cases):
     name, _, checks, plusargs = test
     plusargs = [arg.replace("{cases}", str(cases)) for arg in plusargs]
     out = build / name
     out.mkdir(parents=True, exist_ok=True)
     start = time.time()
+    sim = sims.get(engines_of(test))
+    if sim is None:
+        return name, False, f"no simulator built with {engines_of(test)} engines", 0.0
     cmd = [str(sim), "+verilator+rand+reset+2", f"+dump={out}"] + plusargs
     seed = next((arg.split("=", 1)[1] for arg in plusargs if arg.startswith("+seed=")), "1")
     cmd.insert(2, f"+verilator+seed+{seed}")
@@ -47,23 +55,35 @@ def run_test(test, sim, build, cases):
         errors = [line for line in lines if "%Fatal" in line or "%Error" in line]
         reason = (errors or lines[-1:] or ["no output"])[0]
         return name, False, f"simulation: {reason}", time.time() - start
+    # the bound invariant checker reports at the end; a run that did not compare anything fails
+    if "+synd_check" in plusargs:
+        report = re.search(r"^synd_check: \d+ blocks, \d+ commits, (\d+) pair compares", text, re.M)
+        if not report or int(report.group(1)) == 0:
+            return (name, False, "synd_check: the invariant checker compared nothing",
+                    time.time() - start)
     if checks != "none":
         for check in checks.split(","):
             kind, arg = re.fullmatch(r"(\w+)\((.*)\)", check).groups()
-            target = arg.format(dir=out)
+            # a check's arguments are separated by semicolons: check_dec({dir};--unpredicted=lof_frames)
+            target = arg.format(dir=out).split(";")
             with open(out / f"{kind}.log", "a") as log:
-                result = subprocess.run([sys.executable, str(ROOT / f"dv/model/{kind}.py"), target],
+                result = subprocess.run([sys.executable, str(ROOT / f"dv/model/{kind}.py"), *target],
                                         cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
             if result.returncode != 0:
                 lines = (out / f"{kind}.log").read_text(errors="replace").splitlines()
                 return name, False, f"{kind}: {lines[-1] if lines else 'no output'}", time.time() - start
-    return name, True, "", time.time() - start
+    # the decode drop rate goes into the summary (DR-11)
+    log = out / "check_dec.log"
+    notes = [line for line in log.read_text(errors="replace").splitlines()
+             if line.startswith("decode drop rate")] if log.exists() else []
+    return name, True, notes[-1] if notes else "", time.time() - start
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tests")
     parser.add_argument("--sim", required=True)
+    parser.add_argument("--sim64", help="build with 64 engines, for the tests with +engines=64")
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--only", nargs="*")
@@ -77,14 +97,19 @@ def main():
         sys.exit(1)
     known = load_known(args.known)
     build = Path(args.build).resolve()
+    sims = {None: Path(args.sim).resolve()}
+    if args.sim64:
+        sims[64] = Path(args.sim64).resolve()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda test: run_test(test, Path(args.sim).resolve(), build, Path(args.cases).resolve()), tests))
+        results = list(pool.map(lambda test: run_test(test, sims, build, Path(args.cases).resolve()),
+                                tests))
 
     passed = failed = known_failed = 0
     for name, ok, detail, seconds in results:
         if ok:
             passed += 1
             verdict = "PASS" if name not in known else "PASS (listed as known issue, now passing)"
+            verdict += f" {detail}" if detail else ""
         elif name in known:
             known_failed += 1
             verdict = f"KNOWN ISSUE ({known[name]}) {detail}"

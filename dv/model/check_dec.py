@@ -102,13 +102,40 @@ def compare_words(result, got_cycles, got_words, got_users, seed) -> tuple[list,
     return problems, common
 
 
-def compare_counters(result, end: dict, seed) -> list:
+def first_data_slot(count: int, slots: int) -> int:
+    return next(j for j in range(slots) if (j + 1) * count // slots > j * count // slots)
+
+
+def check_latency(result, got_cycles, compared, seed) -> tuple[list, dict]:
+    """Every block's first word at the same delay after its output start, per mode and first data
+    slot (the slot moves with the payload count)."""
+    _, _, owners = result.words()
+    delays = {}
+    for n in range(compared):
+        ob, word = owners[n]
+        if word != 0:
+            continue
+        blk = ob.block
+        key = (blk.mode, first_data_slot(ob.count, mm.mode_info(blk.mode).slots))
+        delay = int(got_cycles[n]) - blk.output_cycle
+        if delays.setdefault(key, delay) != delay:
+            return [mismatch(seed, frame_text(ob), int(got_cycles[n]),
+                             f"first word {delays[key]} cycles after the output start, as for "
+                             f"earlier blocks of mode 0x{key[0]:02x} with data from slot {key[1]}",
+                             f"{delay} cycles")], delays
+    return [], delays
+
+
+def compare_counters(result, end: dict, seed, unpredicted=()) -> list:
     problems = []
     cycle = end.get("snapshot_cycle", "-")
     for name in COUNTERS:
         expected = result.counters[name]
         key = f"cnt_{name}"
-        if expected is None:
+        if expected is None and name in unpredicted:
+            print(f"CNT_{name.upper()} = {end.get(key, 'missing')}, not predicted by the model "
+                  "and not checked (listed for this test)")
+        elif expected is None:
             problems.append(mismatch(seed, "-", cycle, f"CNT_{name.upper()} predicted",
                                      "no prediction from the model"))
         elif key not in end:
@@ -127,6 +154,9 @@ def main(argv=None) -> int:
     ap.add_argument("--galois", choices=("bm", "bch"), default="bm",
                     help="galois reference for failed decodes: Berlekamp-Massey and root search "
                     "(default) or the BCH decoder, which takes about 30 ms a word")
+    ap.add_argument("--unpredicted", default="", help="comma-separated counters that the model "
+                    "cannot predict for this test (CNT_LOF_FRAMES after a loss); they are printed "
+                    "and not compared")
     ap.add_argument("--sent", type=Path,
                     help="client words given to the transmitter; the model output must be their "
                     "start (error-free or correctable line)")
@@ -167,6 +197,9 @@ def main(argv=None) -> int:
     print(f"decodes: {stats['decodes']} with nonzero syndrome, {stats['corrected']} corrected, "
           f"{stats['failed']} failed ({stats['distinct_failed']} distinct), "
           f"{result.counters['decode_drop']} dropped")
+    drops = result.counters["decode_drop"]
+    rate = f"{drops / stats['decodes']:.2e}" if stats["decodes"] else "-"
+    print(f"decode drop rate (DR-11): {drops} / {stats['decodes']} = {rate}")
     print(f"model {model_time:.1f} s, galois check {galois_time:.1f} s")
     for note in result.notes:
         print(f"note: {note}")
@@ -186,7 +219,12 @@ def main(argv=None) -> int:
 
     word_problems, compared = compare_words(result, got_cycles, got_words, got_users, seed)
     problems += word_problems
-    problems += compare_counters(result, end, seed)
+    latency_problems, delays = check_latency(result, got_cycles, compared, seed)
+    problems += latency_problems
+    for (mode, slot), delay in sorted(delays.items()):
+        print(f"latency: mode 0x{mode:02x}, first data slot {slot}: first word {delay} cycles "
+              "after the output start")
+    problems += compare_counters(result, end, seed, args.unpredicted.split(","))
 
     if args.sent is not None:
         sent = mm.read_client_file(args.sent)

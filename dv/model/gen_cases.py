@@ -6,6 +6,7 @@ os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
 os.environ.setdefault("OMP_NUM_THREADS", "1")
 
 import argparse
+import dataclasses
 import sys
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -13,12 +14,17 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+import gen_mode_cases
+import msn_hd_decoder_model as dm
 import msn_model as mm
 
 FILE_LIMIT = 1 << 20
 FLUSH_FRAMES = mm.RX_WINDOW_MAX + 2
 QUIET_BEFORE_SLIP = mm.RX_WINDOW_MAX + 1
 QUIET_AFTER_LOSS = mm.RX_WINDOW_MAX + 4
+# frames after the last checked block, so that the window outputs it (frame b+W must arrive)
+TAIL_FRAMES = mm.RX_WINDOW_DEFAULT + 1
+LOCK_FRAMES = mm.RX_WINDOW_DEFAULT + 3
 ROTATION_CODE = {0: 0, 90: 1, 180: 2, 270: 3}
 
 
@@ -27,6 +33,7 @@ class FramePlan:
     count: int = 0
     header_flips: tuple = ()
     align_flips: tuple = ()
+    block_flips: tuple = ()  # (row, column) of block bits
     note: str = ""
 
 
@@ -51,6 +58,9 @@ class Case:
     expect: dict = field(default_factory=dict)
     lock_only: bool = False
     notes: list = field(default_factory=list)
+    engines: int = 0  # decoder case: expected output from the decoder model at E engines
+    event: object = None  # decoder case: trace check that the pattern reaches its rule
+    exact: bool = True  # decoder case: every unmarked block is output as sent
 
 
 # ERROR PATTERNS
@@ -91,7 +101,7 @@ OFFSETS = (0, 1, 2, 63, 64, 640, 1215, 1216, 1279)
 def case_offset(offset: int, n: int) -> Case:
     mode = mm.mode_value(256, mm.T_VALUES[n % 3])
     rotation = mm.ROTATIONS[n % 4]
-    return Case(f"rx_offsets/o{offset:04d}", mode, quiet(3), offset=offset, rotation=rotation,
+    return Case(f"rx_offsets/o{offset:04d}", mode, quiet(LOCK_FRAMES), offset=offset, rotation=rotation,
                 user=0x0FF5_0000 + offset, lock_only=True, seed=100 + n)
 
 
@@ -163,15 +173,110 @@ def case_slip() -> Case:
                        "words from the corrupt blocks themselves may appear at each gap"])
 
 
+# DECODER CASES
+# Each pattern was found by a seeded search over the decoder model and is kept as a list. The
+# event check regenerates the proof from the model trace, so a pattern that no longer reaches
+# its rule fails the generation.
+def same_bit_claims(run, m: int) -> list:
+    """(dropped decode, crossing decode, bit, toggles of the bit) for every DR-2 claim."""
+    out = []
+    for log in run.logs:
+        for _, dec, _ in log.drops:
+            if len(dec.recorded) > 2:
+                continue
+            for s, src in zip(dec.recorded, dec.sources):
+                if s not in dec.positions or src.block == dec.block:
+                    continue
+                bit = (dec.block - 1, s, dec.component) if s < m else (dec.block, dec.component,
+                                                                        s - m)
+                toggles = sum(1 for tg in log.toggles if tg[1:4] == bit)
+                out.append((dec, src, bit, toggles))
+    return out
+
+
+def same_bit_event(same_cycle: bool):
+    def check(run, case):
+        m = mm.mode_info(case.mode).m
+        for dec, src, bit, toggles in same_bit_claims(run, m):
+            if (dec.issue == src.issue + dm.L_D) == same_cycle and toggles == 1:
+                return [f"pair of window block {dec.block} component {dec.component} read in "
+                        f"cycle {dec.issue}, pair of block {src.block} component {src.component} "
+                        f"issued in cycle {src.issue} and committed in {src.issue + dm.L_D}, "
+                        f"both claim block {bit[0]} bit {bit[1]}:{bit[2]}, which flips once and "
+                        f"the later decode is dropped"]
+        raise RuntimeError(f"{case.name}: no same-bit claim "
+                           f"{'in the commit cycle' if same_cycle else 'in flight'}")
+    return check
+
+
+def outgoing_miscorrection(run, case):
+    m = mm.mode_info(case.mode).m
+    clean = build(dataclasses.replace(case, plan=[dataclasses.replace(p, block_flips=())
+                                                  for p in case.plan]))[0].reshape(-1)
+    for win, log in zip(run.windows, run.logs):
+        for _, dec, positions in log.discards:
+            old = win.blocks[dec.block - 1]
+            for s in positions:
+                at = old.frame.position + mm.HDR_W + s * m + dec.component
+                # nothing else flips a block that has left, so its final data is the data at
+                # the discard
+                if old.data()[s, dec.component] == clean[at]:
+                    return [f"pair 1 decode of window block {dec.block} component {dec.component} in "
+                            f"cycle {dec.issue} miscorrects block {dec.block - 1} bit "
+                            f"{s}:{dec.component}, which has left the window, so the flip is "
+                            f"discarded and its other flips commit"]
+    raise RuntimeError(f"{case.name}: no miscorrection into the outgoing block")
+
+
+def decoder_case(name: str, flips: dict, event, exact: bool = True) -> Case:
+    mode = mm.mode_value(256, 2)
+    count = mm.mode_info(mode).count_max
+    plan = quiet(2) + [FramePlan(count) for _ in range(6)] + quiet(FLUSH_FRAMES)
+    for frame, bits in flips.items():
+        plan[frame] = dataclasses.replace(plan[frame], block_flips=tuple(bits))
+    return Case(name, mode, plan, user=0xDEC0_0256, engines=DECODER_ENGINES, event=event,
+                exact=exact)
+
+
+DECODER_ENGINES = 64
+def random_flips(seed: int, rate: float, frames: tuple) -> dict:
+    rng = np.random.default_rng([seed, 0xDEC])
+    m = mm.mode_info(mm.mode_value(256, 2)).m
+    flips = {}
+    for f in frames:
+        bits = rng.choice(m * m, rng.binomial(m * m, rate), replace=False)
+        flips[f] = sorted((int(b) // m, int(b) % m) for b in bits)
+    return flips
+
+
+DR2_IN_FLIGHT = {
+    4: [(33, 5), (33, 15), (33, 71), (33, 190), (102, 71), (102, 190), (231, 15), (231, 71),
+        (231, 190)],
+    5: [(5, 164), (15, 151), (190, 218)],
+}
+DR2_SAME_CYCLE = {
+    4: [(16, 14), (16, 164), (16, 247), (83, 91), (83, 164), (83, 247), (137, 91), (137, 164),
+        (140, 91), (140, 164), (140, 247)],
+    5: [(14, 225), (164, 56), (247, 211)],
+}
+MISCORRECTION = random_flips(2, 1e-2, (4, 5))
+
+
 def all_cases() -> dict:
     cases = {c.name: c for c in (case_clean_m512t2(), case_rot270_straddle(), case_loss5(),
                                  case_hdr_err(), case_slip())}
     cases["rx_offsets"] = [case_offset(o, n) for n, o in enumerate(OFFSETS)]
+    for case in (decoder_case("dec_dr2_flight", DR2_IN_FLIGHT, same_bit_event(False)),
+                 decoder_case("dec_dr2_same", DR2_SAME_CYCLE, same_bit_event(True)),
+                 decoder_case("dec_miscorrect", MISCORRECTION, outgoing_miscorrection,
+                              exact=False)):
+        cases[case.name] = case
     return cases
 
 
-COMMITTED = ("rx_rot270_straddle", "rx_offsets", "rx_loss5", "rx_hdr_err")
-BUILD_TIME = ("rx_clean_m512t2", "rx_slip")
+COMMITTED = ("rx_rot270_straddle", "rx_loss5", "rx_hdr_err")
+BUILD_TIME = ("rx_clean_m512t2", "rx_slip", "rx_offsets", "dec_dr2_flight", "dec_dr2_same",
+              "dec_miscorrect")
 
 
 # STREAM BUILD
@@ -187,6 +292,8 @@ def build(case: Case):
         fr = tx.frame(case.mode, plan.count, words, user=case.user)
         bits = fr.bits.copy()
         bits[list(plan.align_flips) + list(plan.header_flips)] ^= 1
+        md = mm.mode_info(case.mode)
+        bits[[mm.HDR_W + r * md.m + c for r, c in plan.block_flips]] ^= 1
         frames.append(bits)
         sent.append(words)
         starts.append(pos)
@@ -221,7 +328,7 @@ def expect(case: Case, line: np.ndarray, sent: list, starts: list):
                            f"{case.offset} rotation {case.rotation}")
     index = {p: i for i, p in enumerate(starts)}
     delivered = set()
-    for f in res.frames:
+    for f in res.frames if not case.engines else ():
         tx_index = index.get(f.position)
         if f.status == "delivered":
             if tx_index is None or not np.array_equal(f.words, sent[tx_index]):
@@ -232,19 +339,55 @@ def expect(case: Case, line: np.ndarray, sent: list, starts: list):
             raise RuntimeError(f"{case.name}: frame {tx_index} carries words but its delivery is "
                                f"not specified ({f.reason})")
     lost = [i for i, p in enumerate(case.plan) if p.count and i not in delivered]
-    if lost:
+    if lost and not case.engines:
         raise RuntimeError(f"{case.name}: traffic frames {lost} are not delivered by the model")
+    sync = [e[1] for e in res.events if e[0] == "sync"]
+    checked = [i for i, p in enumerate(case.plan) if p.count]
+    checked += [(sync[0] - case.offset) // mm.mode_info(case.mode).frame_bits] if sync else []
+    tail = len(case.plan) - 1 - max(checked)
+    if tail < TAIL_FRAMES:
+        raise RuntimeError(f"{case.name}: {tail} frames after the last checked block, the window "
+                           f"needs {TAIL_FRAMES} to output it")
     return res
+
+
+DECODER_COUNTERS = ("corr_ones", "corr_zeros", "uncorr", "decode_drop", "rx_frames", "rx_words",
+                    "hdr_err", "lof", "lom", "bip_err")
+
+
+# The testbench plays one line word a cycle, so the word index is the cycle for the model.
+def expect_decoder(case: Case, line: np.ndarray, sent: list, starts: list):
+    run = dm.run(line, np.arange(len(line)), dm.DecoderConfig(engines=case.engines), trace=True)
+    words, users, owners = run.words()
+    output = {ob.block.frame.position for ob in run.outputs}
+    lost = [i for i, p in enumerate(case.plan) if p.count and starts[i] not in output]
+    if lost:
+        raise RuntimeError(f"{case.name}: traffic frames {lost} are not output by the decoder model")
+    notes = case.event(run, case)
+    wrong = sorted({starts.index(ob.block.frame.position) for ob, n in owners
+                    if not ob.block.uncorrectable
+                    and not np.array_equal(ob.words[n], sent[starts.index(ob.block.frame.position)][n])})
+    if wrong and case.exact:
+        raise RuntimeError(f"{case.name}: frames {wrong} are output wrong and not marked")
+    notes += [f"frame {i} is output wrong and not marked (undetected miscorrection)" for i in wrong]
+    counters = {f"cnt_{k}": run.counters[k] for k in DECODER_COUNTERS}
+    return words, users, counters, notes
 
 
 def write_case(case: Case, folder: Path, command: str) -> list:
     line, invalid, sent, starts = build(case)
     res = expect(case, line, sent, starts)
-    words, gaps = res.expected()
+    if case.engines:
+        if invalid:
+            raise RuntimeError(f"{case.name}: a decoder case plays one word a cycle")
+        words, users, decoder_counters, decoder_notes = expect_decoder(case, line, sent, starts)
+        gaps = []
+    else:
+        words, gaps = res.expected()
+        users = np.zeros(len(words), np.uint8)
     folder.mkdir(parents=True, exist_ok=True)
     mm.write_line_file(folder / "rx_line.hex", line, comment=command, invalid_before=invalid)
-    mm.write_client_file(folder / "rx_expect.hex", words, np.zeros(len(words), np.uint8),
-                         comment=command)
+    mm.write_client_file(folder / "rx_expect.hex", words, users, comment=command)
 
     md = mm.mode_info(case.mode)
     sync = [e for e in res.events if e[0] == "sync"]
@@ -270,26 +413,35 @@ def write_case(case: Case, folder: Path, command: str) -> list:
         f"expect_rx_mode=0x{case.mode:02x}",
         f"expect_rx_oh_user=0x{case.user:08x}",
     ]
-    exp = dict(cnt_hdr_err=0, cnt_lof=0, cnt_lom=0, cnt_bip_err=0) if not case.slips else {}
+    exp = dict(cnt_hdr_err=0, cnt_lof=0, cnt_lom=0, cnt_bip_err=0)
+    if case.slips or case.engines:
+        exp = {}
     exp.update(case.expect)
     for key in ("cnt_hdr_err", "cnt_lof", "cnt_lom", "cnt_bip_err"):
         if key in exp and exp[key] != res.counters[key[4:]]:
             raise RuntimeError(f"{case.name}: model counts {key} = {res.counters[key[4:]]}, "
                                f"plan expects {exp[key]}")
-    if not gaps:
+    if case.engines:
+        exp.update(decoder_counters)
+    elif not gaps:
         exp["cnt_rx_words"] = len(words)
         exp["cnt_uncorr"] = 0
     lines += [f"expect_{k}={v}" for k, v in sorted(exp.items())]
     if case.lock_only:
         lines.append("note=no payload, so only the receive state and counters are checked")
     lines += [f"note={n}" for n in case.notes]
+    if case.engines:
+        lines.append(f"engines={case.engines}")
+        lines += [f"model={n}" for n in decoder_notes]
     for i, p in enumerate(case.plan):
-        if p.note or p.header_flips or p.align_flips:
+        if p.note or p.header_flips or p.align_flips or p.block_flips:
             what = [p.note] if p.note else []
             if p.align_flips:
                 what.append("alignment bits " + " ".join(map(str, p.align_flips)))
             if p.header_flips:
                 what.append("header bits " + " ".join(map(str, p.header_flips)))
+            if p.block_flips:
+                what.append("block bits " + " ".join(f"{r}:{c}" for r, c in p.block_flips))
             lines.append(f"frame_{i}={'; '.join(what)}")
     (folder / "case.txt").write_text("\n".join(lines) + "\n")
     out = []
@@ -329,6 +481,9 @@ def main(argv=None) -> int:
                 print(f"{path} {size} bytes{flag}")
                 if flag and name in COMMITTED:
                     status = 1
+    if args.build_time and not args.cases:
+        for path, size in gen_mode_cases.build(args.out, command):
+            print(f"{path} {size} bytes")
     return status
 
 

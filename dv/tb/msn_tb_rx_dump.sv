@@ -6,6 +6,7 @@ module msn_tb_rx_dump
 ) (
     input logic                 i_clk,
     input logic                 i_rst_n,
+    input logic                 i_rx_held,
     input logic [HD_LINE_W-1:0] i_line_data,
     input logic                 i_line_valid,
     input logic [ CLIENT_W-1:0] i_rx_tdata,
@@ -19,7 +20,7 @@ module msn_tb_rx_dump
   string  folder;
 
   // STATE
-  longint cycle;  // cycles since the last reset release
+  longint cycle;  // cycles since the last release of i_rst_n or CTRL.RX_SRST
   int     releases = 0;
   bit     held;
   int     line_fd = 0;
@@ -27,8 +28,6 @@ module msn_tb_rx_dump
   int     end_fd = 0;
 
   initial begin
-    string test;
-    int    seed;
     // +rx_dump alone writes into the +dump folder
     enabled = bit'($value$plusargs("rx_dump=%s", folder));
     if (!enabled && $test$plusargs("rx_dump")) begin
@@ -38,18 +37,22 @@ module msn_tb_rx_dump
     model_only = bit'($test$plusargs("rx_model_only"));
     if (model_only && !enabled)
       $fatal(1, "+rx_model_only needs +rx_dump, the model check reads it");
-    if (enabled) begin
-      void'($system({"mkdir -p ", folder}));
-      line_fd   = open({folder, "/rx_line_dump.txt"});
-      client_fd = open({folder, "/rx_client_dump.txt"});
-      end_fd    = open({folder, "/rx_end.txt"});
-      if (!$value$plusargs("test=%s", test)) test = "";
-      if (!$value$plusargs("seed=%d", seed)) seed = 1;
-      $fdisplay(end_fd, "test=%s", test);
-      $fdisplay(end_fd, "seed=%0d", seed);
-      $fdisplay(end_fd, "engines=%0d", ENGINES);
-    end
+    if (enabled) open_files();
   end
+
+  task automatic open_files();
+    string test;
+    int    seed;
+    void'($system({"mkdir -p ", folder}));
+    line_fd   = open({folder, "/rx_line_dump.txt"});
+    client_fd = open({folder, "/rx_client_dump.txt"});
+    end_fd    = open({folder, "/rx_end.txt"});
+    if (!$value$plusargs("test=%s", test)) test = "";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $fdisplay(end_fd, "test=%s", test);
+    $fdisplay(end_fd, "seed=%0d", seed);
+    $fdisplay(end_fd, "engines=%0d", ENGINES);
+  endtask
 
   function automatic int open(string path);
     int fd;
@@ -59,8 +62,10 @@ module msn_tb_rx_dump
   endfunction
 
   // RECORDING
+  // A receive soft reset restarts the receiver like i_rst_n, so the model can only take the line
+  // from a release on. Every release is counted, and a dump that spans two fails the check.
   always @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_rx_held) begin
       cycle <= 0;
       held  <= 1'b1;
     end else begin
@@ -72,6 +77,19 @@ module msn_tb_rx_dump
       held  <= 1'b0;
     end
   end
+
+  // NEW DUMP
+  // Called while RX_SRST is held. The dump continues in a subfolder from the release on, and the
+  // files before it are closed without an end record.
+  task automatic restart(string subfolder);
+    if (!enabled) return;
+    $fclose(line_fd);
+    $fclose(client_fd);
+    $fclose(end_fd);
+    folder   = {folder, "/", subfolder};
+    releases = 0;
+    open_files();
+  endtask
 
   // END OF TEST
   task automatic mark_snapshot();
