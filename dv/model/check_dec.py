@@ -219,8 +219,14 @@ def main(argv=None) -> int:
 
     word_problems, compared = compare_words(result, got_cycles, got_words, got_users, seed)
     problems += word_problems
-    latency_problems, delays = check_latency(result, got_cycles, compared, seed)
-    problems += latency_problems
+    # The specification fixes the latency for a continuous line only. With gaps a block's output
+    # waits for its last decode period, and its words can queue behind the previous block's.
+    if np.any(np.diff(line_cycles) != 1):
+        delays = {}
+        print("latency: not checked, the line has gaps")
+    else:
+        latency_problems, delays = check_latency(result, got_cycles, compared, seed)
+        problems += latency_problems
     for (mode, slot), delay in sorted(delays.items()):
         print(f"latency: mode 0x{mode:02x}, first data slot {slot}: first word {delay} cycles "
               "after the output start")
