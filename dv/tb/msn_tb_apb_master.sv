@@ -37,7 +37,6 @@ module msn_tb_apb_master
   // transfer ends and the next one starts on the same edge.
   task automatic transfer(input bit write, input logic [11:0] address, input logic [31:0] wdata,
                           input logic [3:0] strobe, output logic [31:0] rdata, output logic error);
-    /*verilator no_inline_task*/
     int waited;
     busy = 1'b1;
     @(negedge i_clk);

@@ -2,7 +2,6 @@
 
 // REGISTER ACCESS
 task automatic reg_write(logic [11:0] address, logic [31:0] data, logic [3:0] strobe = 4'hF);
-  /*verilator no_inline_task*/
   logic error;
   apb.write(address, data, strobe, error);
   if (error) $fatal(1, "APB write of 0x%03h returned pslverr", address);
@@ -27,7 +26,6 @@ task automatic reg_write(logic [11:0] address, logic [31:0] data, logic [3:0] st
 endtask
 
 task automatic reg_read(logic [11:0] address, output logic [31:0] data);
-  /*verilator no_inline_task*/
   logic error;
   apb.read(address, data, error);
   if (error) $fatal(1, "APB read of 0x%03h returned pslverr", address);
@@ -35,7 +33,6 @@ endtask
 
 task automatic reg_expect(logic [11:0] address, logic [31:0] expected,
                           logic [31:0] mask = 32'hFFFF_FFFF);
-  /*verilator no_inline_task*/
   logic [31:0] data;
   reg_read(address, data);
   if ((data & mask) !== (expected & mask))
@@ -50,7 +47,6 @@ task automatic reg_expect(logic [11:0] address, logic [31:0] expected,
 endtask
 
 task automatic reg_expect_unmapped(logic [11:0] address);
-  /*verilator no_inline_task*/
   logic [31:0] data;
   logic        error;
   apb.read(address, data, error);
@@ -65,7 +61,6 @@ task automatic snapshot();
 endtask
 
 task automatic read_counter(cnt_index_e index, output longint unsigned value);
-  /*verilator no_inline_task*/
   logic [31:0] low;
   logic [31:0] high;
   reg_read(REG_CNT_BASE + 12'(8 * int'(index)), low);
@@ -74,7 +69,6 @@ task automatic read_counter(cnt_index_e index, output longint unsigned value);
 endtask
 
 task automatic expect_counter(cnt_index_e index, longint unsigned expected);
-  /*verilator no_inline_task*/
   longint unsigned value;
   read_counter(index, value);
   if (value != expected)
