@@ -36,7 +36,7 @@ package msn_tb_pkg;
 
   // writable bits of each read-write register
   localparam logic [31:0] CTRL_MASK = 32'h0000_0003;
-  localparam logic [31:0] IRQ_MASK = 32'h0000_1FFF;
+  localparam logic [31:0] IRQ_MASK = 32'h0000_3FFF;
   localparam logic [31:0] TX_CFG_MASK = 32'h0000_013F;
   localparam logic [31:0] RX_CFG_MASK = 32'h0000_F10F;
   localparam logic [31:0] RX_PASSES_MASK = 32'h000F_FFFF;
