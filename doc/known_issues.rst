@@ -9,23 +9,24 @@ failure does not fail the run.
 Features not built yet
 ----------------------
 
-* The HD decoder is not in the receive path. The engine, the engine array
-  with the per-decode conflict arbitration, the window store and the
-  syndrome store exist with unit testbenches, and the reference model of the
-  whole decoder (``dv/model/msn_hd_decoder_model.py``) with its checker
-  ``check_dec.py`` is written, but the scheduler and the decoder wrapper are
-  not finished. Blocks reach the egress as received, so errors on the line
-  reach the client and ``o_rx_tuser`` is never set.
-* The decoder tests of 100 frames at three error rates per mode, the DR-1,
-  DR-2, DR-5 and DR-10 cases at the top level and the E = 64 runs are not in
-  ``dv/tests/tests.txt`` yet, because they need the decoder in the path.
-* The SD build (``msn_fec_sd``), its encoder and its decoder are not built.
-* The PRBS31 checker is not built. ``CNT_PRBS_ERR`` reads 0.
-* The ``LATENCY`` register reads 0, and ``CNT_CORR_ONES``, ``CNT_CORR_ZEROS``,
-  ``CNT_UNCORR``, ``CNT_LOF_FRAMES``, ``CNT_DECODE_DROP`` and
-  ``CNT_SD_OVERRUN`` are not driven.
-* ``STATUS.RX_CFG_WAIT`` is tied low and the receive set applies at the next
-  receive frame start, because the W-change wait belongs to the scheduler.
+* The SD build (``msn_fec_sd``) has no top level. The SD encoder and the
+  Chase-Pyndiah engine exist with unit testbenches, and the decoder algorithm
+  is specified bit for bit with its reference model, but the soft block
+  buffers, the two-block schedule, the output buffer, the overrun rule and
+  the SD top are not built. The shared units have not been run with the SD
+  parameters.
+* ``CNT_SD_OVERRUN`` is not driven, because the SD decoder is not built.
+* The five decoder tests that need 64 engines (``dec_dr1_256_4``,
+  ``dec_dr5_320_3`` with the stored-syndrome checker, ``dec_dr2_flight``,
+  ``dec_dr2_same``, ``dec_miscorrect``) are in ``dv/tests/tests64.txt`` and
+  run with ``make test64``, outside CI. They have not been run: the 64-engine
+  testbench build was stopped twice by the memory limit while other builds
+  ran, and it needs more than 5.5 GB in Verilator alone.
+* The issue-rate tests of the full array (every mode at two passes with 64
+  engines, the configuration limit at its boundary for every m, latency per
+  mode against (W+1) T + 256) are not written.
+* No top-level test runs PRBS31 end to end through the checker, and no test
+  sets ``WINDOW`` to 8 at the top level.
 * ``make coverage`` and ``make formal`` do not exist yet. They join once every
   unit runs at the top level.
 
@@ -38,56 +39,71 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``rx_latency``
-     - Fixed latency is a property of the HD decoder output timing, which is
-       not built. Without it the latency varies by a cycle with the slot
-       positions, and ``LATENCY`` reads 0.
-   * - ``rx_loopback_ber``
-     - Line errors are not corrected and not marked without the decoder.
-   * - ``rx_loopback_slip``
-     - The blocks damaged by the slip are not marked without the decoder.
+   * - ``dec_dr10_slip``
+     - The client words match the model, but ``CNT_BIP_ERR`` reads 19
+       against 14 from the model after the slip. Whether the RTL or the
+       model is wrong has not been settled by the specification yet.
+   * - ``dec_srst``
+     - After the RX soft reset the first block (mfi 16) differs from the
+       model: the RTL gives other words, marked with ``o_rx_tuser``, and one
+       client word more in all. Not analysed yet.
 
 Mutants
 -------
 
-``make mutants`` ran the 30 drawn faults of ``dv/mutants/mutants.tsv``: 26
-were caught by their tests and four survived. Each survivor changes a reset
-value or a default that no port can show.
+``dv/mutants/mutants.tsv`` holds 34 rows. Two window rows (M12, M26) left it
+because their lines are gone after the window was rebanked, and six rows
+(M31 to M36) were drawn over every unit, the decoder units and the PRBS31
+checker included. Rows whose lines only moved keep their text with the new
+line number. Five rows survive, and each changes a reset value or a default
+that no port can show.
 
 * M21 and M22 (deframer) are waived as equivalent, with the reason in the
   table.
-* M08 (ingress ``fetch_first_r``) and M20 (aligner ``check_en_r2``) are
-  equivalent by argument and by a lockstep simulation of the original against
-  the mutant, but not proved with eqy. They are listed here and in the
-  table's resolution column and do not fail the run.
+* M08 (ingress ``fetch_first_r``), M20 (aligner ``check_en_r2``) and M31
+  (PRBS31 checker ``check_enable_r``) are equivalent by argument (M08 and M20
+  also by a lockstep simulation of the original against the mutant), but not
+  proved with eqy. They are listed here and in the table's resolution column
+  and do not fail the run.
 
 Weaknesses
 ----------
 
-* A top-level testbench build with a trial decoder in the path took more
-  than 20 minutes in Verilator at two jobs, most of it in the syndrome
-  store's index units. The syndrome store also does not finish Yosys
-  elaboration at full size (20 minutes at E = 16 without an end). Both must
-  come down before the decoder joins ``make test`` and ``make elab``.
+* ``make elab`` elaborates the HD top with 16 engines (10 GB, 5 minutes).
+  With 64 engines it passed 9 GB before ``opt_expr`` ended. The engine count
+  repeats one structure, but the product size is elaborated only per unit in
+  ``make synth``, and there the engine array, the window and the syndrome
+  store did not finish either (20 minutes of elaboration, 8 GB in mapping).
+  The full-size design has not been synthesized or timed.
+* The 16-engine testbench build takes about 11 minutes at eight jobs. The
+  window's 2,048 flip banks, the syndrome store, the conflict records and the
+  encoder make up most of the generated code.
 * The reset ``RX_PASSES`` (2, 2, 3, 3, 4) is above the configuration limit
-  at E = 16 for m = 256, so a build with 16 engines at full line rate cuts
-  every period short. The specification defines the cut, and the model
-  follows it, but such runs say little about correction strength.
-
-* The syndrome store keeps one pair entry per block slot. The oldest
-  complete block's own pair is cleared when the next block starts to arrive,
-  before that block's output starts, so the uncorrectable check as specified
-  needs one more pair entry (W + 2) or an earlier sample point. This must be
-  settled when the scheduler is built.
-* The syndrome store's procedural loops need a raised ``--unroll-limit`` in
-  Yosys ``read_slang`` before it joins ``make elab``.
-* If fewer than two drain headers decode and the new mode keeps the same m,
-  the receiver keeps the old mode and reports a header error on every frame
-  until sync is lost. A rule that accepts a new mode from consecutive decoded
-  chain-start headers is needed in the specification.
-* The window store's output at m = 320, W = 5, 4 passes takes 77 of the 80
-  cycles of a period with a fixed start offset. There is no analytic bound,
-  and a start jitter of 5 cycles overran the period in its unit test.
+  at E = 16 for every m below 512, so the 16-engine top-level tests cut every
+  period short. The specification defines the cut and the model follows it,
+  but these runs say little about correction strength.
+* A mode change on a line with gaps, when the first beat of the new mode
+  arrives later than about c(n) + 44, is not handled: the old window's next
+  output may start. The assertion ``a_switch_before_output`` in the
+  scheduler fires in that case. A fix needs the new mode from the deframer's
+  header decode.
+* Crossings into a pair entry cleared by a chain restart are dropped at the
+  store for L_D + 2 cycles. No directed test covers it.
+* ``CNT_LOF_FRAMES`` follows the rule in the specification, but the decoder
+  model does not predict it, so ``dec_dr10_slip`` prints it without a check.
+* ``LATENCY`` relies on the egress giving the payload count one cycle after
+  ``o_block_out``.
+* When t rises at one m and W + 1 or more new frames pass without two
+  adjacent decoded headers, the new-mode blocks that leave the window before
+  the switch are read in the old layout. A t = 3 or t = 4 codeword is also a
+  t = 2 codeword, so such a block can leave as a clean old-mode block with
+  wrong words and no ``o_rx_tuser``. The specification allows this outcome.
+* The stored-syndrome checker stops comparing a neighbour pair when a commit
+  marks it as not existing, so a flag cleared in error is caught only by the
+  output comparison with the model.
+* The window output lead per m assumes the scheduler's slot order, and at
+  m = 320 the output takes 77 of the 80 cycles of a period. ``band_due_a``
+  fires if a band is late.
 * The window store has no read-modify-write forwarding. It relies on the
   scheduler never touching one flip word twice within two cycles.
 * The deframer's header decision has no spare cycle before the block starts
@@ -96,10 +112,15 @@ Weaknesses
 * The long run covers 50,000 frames, far too few to show a false-loss
   interval like the one in DR-12 (the test plan, Long run, gives the rates),
   so the margin of ``RX_CFG.TOL`` = 6 at 2e-2 rests on the binomial estimate.
-* Nothing has been synthesized with the OpenROAD flow. Timing at 450 MHz is
-  estimated per unit from Yosys logic depth or small ABC runs only. The
-  encoder's stall fans out to about 59,000 flop enables, and its 40 row
-  constants each drive 512 gates.
 * The ASAP7 ``fakeregfile_128x64`` Verilog model in the platform is the
   single-port one, and the polarity of its enables is assumed active high.
 * The frame builder passed its unit test on only about six SD frames.
+* The SD engine is about 483,000 generic cells (16 would be about 7.7 M), and
+  it reaches 13 decodes per cycle with 16 engines only if the buffers return
+  a line to the engines within 5 cycles of its write. The buffers are not
+  designed yet. The SD scale factors were tuned on 24 to 40 blocks per
+  setting and are not checked against a published curve.
+* The register header test reads the RTL constants with regular expressions,
+  so a restructure of ``msn_regs`` stops it with an error.
+* The encoder's stall enable reaches 59,017 flops with 839 ps of slack before
+  placement. Wire delay will take part of it.

@@ -13,8 +13,9 @@ from a random initial state (``+verilator+rand+reset+2``). Every testbench has
 a cycle watchdog that fails the test. ``make test`` runs the model self-tests,
 the unit tests and the top-level tests. Top-level tests build with
 ``ENGINES=16``. A test that needs the product's 64 engines carries
-``+engines=64`` in the list and runs on a second build (``build/top64``). The
-testbench stops such a test on a build with another engine count.
+``+engines=64`` and is listed in ``dv/tests/tests64.txt``, which ``make
+test64`` runs on a second build (``build/top64``). The testbench stops such a
+test on a build with another engine count.
 
 Reference model
 ---------------
@@ -96,6 +97,24 @@ Unit testbenches
        in the same-cycle read, the DR-1 repeat, the drop on more than two
        recorded positions, the pair-1 discard, the zero half, flush; reports
        the drop rate (DR-11)
+   * - ``tb_msn_hd_scheduler``
+     - slot, sweep and pass order, truncation, pair existence, flywheel at
+       loss, mode change, output start at the fixed offset and the block's
+       line arrival time at 64 engines, against a model in the testbench
+   * - ``tb_msn_rx_latency``
+     - the ``LATENCY`` value from the line arrival of a block to its first
+       client word
+   * - ``tb_msn_prbs_checker``
+     - lock, exact error counts (single bits, bursts, several per word),
+       loss of lock after 64 errored words and relock, gaps, resets, against
+       a bit-serial PRBS31 reference
+   * - ``tb_msn_sd_encoder``
+     - product-code beats against vectors from the model, every row and
+       column syndrome zero, gaps, output stalls, resets in mid-block
+   * - ``tb_msn_sd_engine``
+     - every output bit and the latency of 1,794 lines decoded by the SD
+       model (real blocks at five channel qualities in all six
+       half-iterations, ties, lines where no pattern decodes), gaps, resets
 
 Top-level tests
 ---------------
@@ -149,6 +168,12 @@ by ``check_tx.py``.
        offsets at the word boundaries, loss after five bad words and not four,
        header errors, bit slip; the cases without a loss are also checked by
        ``check_dec.py``
+   * - ``rx_mode_lost_countdown``
+     - t changes at m = 320 with seven of the eight drain headers corrupted,
+       then back with all drain headers and the first new header corrupted;
+       the receiver switches by the recovery rules of the specification, and
+       the words, ``RX_MODE`` and the counters match the receive model
+       (``gen_mode_cases.py``)
    * - ``rx_latency*``
      - the same latency for every frame of a mode (per first data slot), at
        most (W + 1) T + 256, and ``LATENCY`` equal to the measured value
@@ -197,6 +222,11 @@ output.
        ``RX_SRST`` is written while their words come out; an APB read and a
        client beat in the first cycle after the release; the dump restarts at
        the release and the model checks everything after it
+
+The tests at E = 64 are listed in ``dv/tests/tests64.txt`` and run with
+``make test64``, outside CI, because their testbench build needs more memory
+than the parallel CI build leaves. ``doc/known_issues.rst`` says which have
+run.
 
 The directed cases are error patterns kept in ``gen_cases.py``. The DR-2
 patterns were found by a seeded search over the model, and the miscorrection
@@ -295,3 +325,12 @@ by a drain, rotations, offsets, lock times), and the cover points are:
 * a header corrected with three errors and a header error with four;
 * a transmit and a receive soft reset in mid-traffic;
 * an ingress FIFO that reaches the ``o_tx_tready`` threshold.
+
+Register header
+---------------
+
+``make regs-header`` compiles ``sw/msn_fec_regs.h`` with the system C
+compiler and compares every address, field, reset value, interrupt bit and
+counter index with the constants of ``msn_pkg`` and ``msn_regs`` and with the
+register tables of ``doc/interface.rst``. A missing or extra register, field
+or macro fails.

@@ -5,7 +5,8 @@ Messina-FEC is a line-side forward error correction and framing block for a
 ASAP7. The HD build (`msn_fec_hd`) carries a hard-decision staircase code
 with overhead from 4.3% to 19.1% on a 1,280-bit line. The SD build
 (`msn_fec_sd`, a product code with Chase-Pyndiah decoding at 200 Gb/s) shares
-the framer and client side and is not built yet.
+the framer and client side. Its encoder and decoder engine are built with
+their own testbenches, and its top level is not built yet.
 
 ```
                  +-------------------------- msn_fec_hd ---------------------------+
@@ -13,9 +14,10 @@ the framer and client side and is not built yet.
  AXI4-Stream     |  (FIFO)      (header, OH,     (staircase    (any bit offset)    |      1280 b
  1024 b          |               slots, scrambler) parity)                         |
                  |                                                                 |
- client RX  <--- | rx_egress  <-- [HD decoder] <-- rx_deframer <-- rx_aligner      | <--- line RX
- (no ready)      |  (descramble,   not yet in      (header code,  (hunt, presync,  |      1280 b
-                 |   slots, FIFO)  the path        chain, drain)   sync, rotation) |
+ client RX  <--- | rx_egress  <-- hd_decoder  <-- rx_deframer <-- rx_aligner      | <--- line RX
+ (no ready)      |  (descramble,   (window, synd.  (header code,  (hunt, presync,  |      1280 b
+                 |   slots, FIFO)  store, engines, chain, drain)   sync, rotation) |
+                 |   prbs_checker  scheduler)                                      |
                  |                                                                 |
  APB, irq   <--> | regs (shadow/commit, status, irq)   perf_mon (64-bit counters) |
                  +-----------------------------------------------------------------+
@@ -47,18 +49,27 @@ Working in the HD build:
 - APB register block with shadowed configuration committed at frame
   boundaries, soft resets per direction, interrupts, and 64-bit counters read
   through a snapshot.
-- HD decoder units with their own testbenches, not yet connected: the
-  closed-form component decoder engine (t up to 4, 10 cycles), the engine
-  array with the per-decode conflict record and the 16-cycle commit bus, the
-  window store with banked flip planes and the output band
-  (`doc/hd_window.rst`), and the syndrome store with its crossing updates.
-- A slot-level reference model of the HD decoder (`dv/model`), checked
-  against galois on every decode, with a checker for line and client dumps
-  from the top-level testbench.
+- HD decoder in the receive path: the closed-form component decoder engine
+  (t up to 4, 10 cycles), the engine array with the per-decode conflict
+  record and the 16-cycle commit bus, the window store with flip planes
+  banked by index mod 128 and the output band (`doc/hd_window.rst`), the
+  syndrome store with its crossing updates, and the scheduler (slot order,
+  pair existence, period flywheel at loss, output at a fixed offset from the
+  block's own frame start, W applied with an empty window). The decoded
+  output, `o_rx_tuser` and the counters match the slot-level reference model
+  bit for bit in the decoder tests.
+- Fixed receive latency per mode, reported in `LATENCY`.
+- Receive mode recovery when the drain countdown is lost at one m.
+- PRBS31 checker on the receive payload with lock and loss of lock, and a
+  test that compiles `sw/msn_fec_regs.h` and compares it with the RTL's
+  register map and the specification.
+- SD build units: the product-code encoder and the Chase-Pyndiah engine
+  (16 test patterns, 14-cycle pipeline, one line per cycle), both bit-exact
+  against the reference model (`doc/sd_decoder.rst`), and a bit-exact
+  decoder model with a soft AWGN channel.
 
-Not built yet: the HD scheduler and the decoder wrapper (the receive path
-passes blocks undecoded), the SD build, the PRBS31 checker and latency
-measurement. `doc/known_issues.rst` lists these and the open weaknesses.
+Not built yet: the SD block buffers, schedule and top level. `doc/known_issues.rst`
+lists these and the open weaknesses.
 
 ## Running
 
@@ -69,14 +80,15 @@ galois and pytest.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the HD build |
-| `make test` | model self-tests (pytest), unit testbenches, top-level tests with the Python checkers |
-| `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
+| `make lint` | Verilator `-Wall` and slang on the HD build and the SD units |
+| `make test` | model self-tests (pytest), unit testbenches, top-level tests with the Python checkers, the register header check |
+| `make elab` | Yosys elaboration of the HD top (16 engines) and the SD units, with checks for latches, loops, undriven and multiply driven nets |
+| `make test64` | the decoder tests that need 64 engines (outside CI) |
 | `make longrun` | 50,000 looped-back frames at m = 256 with the default tolerance, failing on any loss of frame (outside CI) |
 | `make mutants` | the planted-fault table `dv/mutants/mutants.tsv` against its tests |
 | `make synth`, `make pnr` | ASAP7 synthesis and layout in the OpenROAD flow (outside CI) |
 
-Top-level tests build with `ENGINES=16`.
+Top-level tests build with `ENGINES=16`. The product has 64 engines.
 
 ## Measured results
 
@@ -89,10 +101,11 @@ Top-level tests build with `ENGINES=16`.
 | No false loss of frame, `RX_CFG.TOL` = 6, m = 256 | none | 0 losses in 50,000 frames at a BER of 1e-4 and at 2e-2 | `make longrun` |
 | Decode drop rate of the conflict rule (DR-11), engine array unit test | reported | 0 of 7,116 decodes with positions in pass order, 27% in a random slot order that reissues recent slots | `make test` (`tb_msn_hd_engine_array`) |
 | HD engine latency | L_D <= 16 cycles issue to commit | engine 10 cycles | `make test` (`tb_msn_hd_engine`) |
-| Receive latency, fixed per mode | <= (W+1) T + 256 cycles | not met: decoder not in the path (`rx_latency` is a known issue) | `make test` (`rx_latency`) |
-| HD decoded output against the model, 100 frames at three error rates | bit for bit | not measured: decoder not built | |
-| SD throughput | 200 Gb/s | not measured: SD build not built | |
-| Clock | 450 MHz on ASAP7 | not measured: `make synth` and `make pnr` were not run | `make synth`, `make pnr` |
+| Receive latency, fixed per mode (W = 7, 16 engines) | <= (W+1) T + 256 cycles | 1,501 cycles at m = 512, t = 2 (limit 1,895) and 422 cycles at m = 256, t = 4 (limit 666), the same for every frame, equal to `LATENCY`; other modes not measured | `make test` (`rx_latency`, `rx_latency_256_4`) |
+| HD decoded output against the model, 100 frames at three error rates | bit for bit | bit for bit, words, `o_rx_tuser` and counters, for m = 256/t = 4, 384/3 and 512/2 at 16 engines (cut periods below m = 512), uncorrectable blocks at the highest rate of each; 64-engine tests not run | `make test` (`dec_*`) |
+| Decode drop rate at the top level (DR-11), 16 engines | reported | 0 in most runs, 1 of 23,422 at m = 256 and 6e-3, 132 of 38,784 at m = 256 and 1e-2 | `make test` (`dec_*`) |
+| SD throughput | 200 Gb/s | not measured: the SD top level is not built | |
+| Clock | 450 MHz on ASAP7 | met before placement by every unit in the Synthesis table (worst slack 377 ps); the engine array, window, syndrome store and full top not synthesized | `make synth` |
 
 ## Synthesis
 
@@ -143,8 +156,7 @@ so `UNITS` leaves them out. They run when named in `UNITS`.
 
 ## Notes
 
-- The HD top instantiates no decoder yet, so `ENGINES` only sets the receive
-  configuration check in the register block.
 - `make pnr` lays out the blocks listed in `syn/Makefile` one at a time from
   one config and SDC, because the full HD build is several million cells.
-  Neither it nor `make synth` has been run on this design yet.
+  It has not been run on this design yet. `make synth` has been run on the
+  units in its table.
