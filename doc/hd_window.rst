@@ -135,12 +135,12 @@ Output
 
 The first beat of a block is issued a fixed lead after ``i_out_start``, and
 each later beat one cycle after the one before, so the output time does not
-depend on the commits. The lead is the longest fill of band 0 over E = 16, 32
-and 64, every configuration within the limit, at E = 16 and 32 also the
-truncated schedule that has a commit in every cycle, and every phase of the
-slot order against the output start. We worked it out cycle by cycle for each m, and it is the same
-at every E. At E = 64 the line-rate cases of the unit
-testbench reach it with no cycle to spare.
+depend on the commits. The lead is the longest fill of band 0 plus the three
+cycles from its last read to ``ready_r``, which the band-fill bound below
+derives for E = 64. With fewer engines a commit holds back fewer lines, and
+the same script run with ``--engines 32`` or ``--engines 16`` finds at least
+one cycle of slack in every configuration legal at that E. A commit in every
+cycle, as in a truncated period, is run by the unit testbench at E = 16.
 
 .. list-table::
    :header-rows: 1
@@ -179,6 +179,111 @@ two cycles later the rows are XORed with the flip rows captured from the band.
 Beats leave one cycle later. The corrected ones and zeros of a beat are
 counted over 64-bit chunks in the next cycle and summed in the one after, and
 ``o_corr_last`` marks the count of the block's last beat.
+
+Band-fill bound
+---------------
+
+The commit schedule depends only on the configuration, so the fill of every
+band has a worst case that can be computed ahead of time. We count cycles from
+the one in which ``i_out_start`` is high and take E = 64.
+
+* The commit read of a slot with first component j0 uses line group
+  (j0 / 64) mod 2, which is one half of the lines. The other half is free for
+  fill reads in that cycle. A sweep steps j0 by 64 from 0 to m-64.
+* Band i needs ceil(m/128) column reads from half 0 and floor(m/128) from
+  half 1. Its row read goes to half i mod 2 in the same cycle as a column
+  read, so it costs no extra cycle.
+* Band 0 starts in cycle 1 and band 1 in the cycle after band 0 is done. Band
+  i >= 2 starts at the beat that releases band i-2, or after band i-1 if that
+  is later.
+* A band is ready three cycles after its last read, and the first beat of band
+  i is issued in cycle lead + floor(64i / K), with K rows per beat.
+
+Let F be the longest fill of one band over every start cycle. With m/64 even
+the halves alternate through the sweep, so each half is free in every other
+commit cycle and F = m/64. With m/64 odd, half 0 also takes the last slot of
+one sweep and the first of the next. At m = 320 it is free in only two cycles
+of five, so its three reads can take eight cycles. At m = 448 its four reads
+can take ten. Idle slots and the idle cycles at the end of a period only free
+more cycles.
+
+Band 0 is ready in cycle F + 3 at the latest, which is the lead, so it has no
+slack in the worst case. A later band has the cycles between the beat that
+releases band i-2 and its own first beat, which are 9 beats at K = 8, 13 at
+K = 5 and 17 at K = 4. Band i-1 is always done before that release, so band i
+starts at the release, and its slack is that span minus F minus 2. Band 1 has
+more, because it starts before the first beat.
+
+``doc/hd_window_bound.py`` generates the table below. It simulates the fill
+policy of ``msn_hd_window_band`` cycle by cycle for each of the 64 legal
+(m, W, passes) at E = 64, for every period length from floor(T) up to the
+length at which the next period's commits no longer reach the output, and
+for every start phase of the output within the period. Its first table lists
+each configuration, and the summary below is its second. N is the number of
+commit slots per period, and the slack is in cycles. The scheduled start is
+P(n) + 24 or P(n) + 25, which is 7 or 8 cycles after the first commit read of
+period n.
+
+.. list-table:: Band-fill bound at E = 64
+   :header-rows: 1
+   :widths: 8 12 12 10 10 14 16 18
+
+   * - m
+     - Legal configurations
+     - N
+     - Longest fill F
+     - Lead
+     - Slack of band 0
+     - Slack of later bands
+     - Slack at the scheduled start
+   * - 256
+     - 8
+     - 16 to 48
+     - 4
+     - 7
+     - 0
+     - 3
+     - 0
+   * - 320
+     - 11
+     - 20 to 80
+     - 8
+     - 11
+     - 0
+     - 3
+     - 0
+   * - 384
+     - 12
+     - 24 to 108
+     - 6
+     - 9
+     - 0
+     - 9
+     - 0
+   * - 448
+     - 15
+     - 28 to 147
+     - 10
+     - 13
+     - 0
+     - 5
+     - 1
+   * - 512
+     - 18
+     - 32 to 200
+     - 8
+     - 11
+     - 0
+     - 7
+     - 0
+
+Every band is therefore ready by its first beat in every legal configuration
+and phase, and no configuration is limited by the fill. Even the smallest N
+is longer than F, so some start phase puts the whole fill of band 0 inside
+the commits of one period, and band 0 has no slack in any configuration. A
+shorter lead, or one more cycle in the fill path, would fail ``band_due_a``.
+The script also lists the start phases at which the largest N of each m has
+no slack, and the unit testbench runs three of them per m.
 
 Port table
 ----------
@@ -233,26 +338,29 @@ consecutive rows, so a beat uses each data bank at most once.
 Measured output time
 --------------------
 
-The unit testbench (``tb_msn_hd_window``) runs one relaxed case and five
-line-rate cases per seed. At line rate the period is floor(T), and commits
-take min(N, period) consecutive cycles from a random phase, in the
-scheduler's slot order. At E = 16 every case but the relaxed one has a
-commit in every cycle, which is what the scheduler does when the
-configuration exceeds the limit and truncates the period. The output time is
-from ``i_out_start`` to the last beat at ``o_out_valid``, and the slack is
-the fewest cycles between a band turning ready and its first beat, over
-seeds 1 to 5. The testbench requires the output time plus the two cycles of
-the count to stay below floor(T).
+The unit testbench (``tb_msn_hd_window``) runs one relaxed case and fifteen
+line-rate cases per seed. For each m the line-rate cases take the legal
+configuration with the largest N at E = 64 and three start phases at which the
+bound leaves band 0 no slack (``+phase`` selects one in a single case). The
+period is floor(T), and the commits of a period take min(N, floor(T))
+consecutive cycles in the scheduler's slot order. At E = 16 every line-rate
+case has a commit in every cycle, which is what the scheduler does when it
+truncates a period. The output time is from ``i_out_start`` to the last beat
+at ``o_out_valid``, and the slack is the fewest cycles between a band turning
+ready and its first beat. The testbench requires the output time plus the two
+cycles of the count to stay below floor(T). At E = 64 it also requires a
+slack of exactly 0 in these cases, which shows that the bound is reached.
 
-.. list-table:: Line rate, seeds 1 to 5
+.. list-table:: Line rate, seeds 1 to 3
    :header-rows: 1
-   :widths: 10 8 10 12 16 16 14 14
+   :widths: 8 6 8 10 14 14 12 14 14
 
    * - m
      - W
      - Passes
      - floor(T)
      - Commit cycles, E = 64 / 16
+     - Start phases
      - Output time (cycles)
      - Slack, E = 64
      - Slack, E = 16
@@ -261,6 +369,7 @@ the count to stay below floor(T).
      - 2
      - 51
      - 48 / 51
+     - 0, 7, 50
      - 41
      - 0
      - 1
@@ -269,14 +378,16 @@ the count to stay below floor(T).
      - 4
      - 80
      - 80 / 80
+     - 3, 8, 78
      - 77
      - 0
      - 4
    * - 384
-     - 8
-     - 2
+     - 7
+     - 3
      - 115
-     - 84 / 115
+     - 108 / 115
+     - 0, 7, 114
      - 107
      - 0
      - 2
@@ -285,41 +396,133 @@ the count to stay below floor(T).
      - 3
      - 156
      - 147 / 156
+     - 5, 12, 131
      - 127
-     - 1
+     - 0
      - 5
    * - 512
-     - 8
-     - 3
+     - 6
+     - 5
      - 204
-     - 168 / 204
+     - 200 / 204
+     - 0, 7, 203
      - 141
      - 0
      - 3
+
+The bound script and the RTL were also compared phase by phase. With the
+same configurations at E = 64 and seed 1, a single case at each of the 606
+start phases of the five m (0 to floor(T) - 1) passed and measured exactly
+the slack that the script gives for that phase.
 
 The arriving block is written into the slot of the block being output, so the
 output must stay ahead of ingest. The data plane does not check this, and the
 scheduler must start ingest of the new block late enough.
 
-Sizes
------
+Memory budget
+-------------
 
-The sizes are the same at every E, because the flip planes always have 128
-lines.
+The figures are for the product build, with E = 64, nine block slots (W up to
+8) and m = 512. The flip planes have 128 lines at every E, so only the
+commit fabric changes with E.
 
-.. list-table::
+.. list-table:: SRAM
+   :header-rows: 1
+   :widths: 16 14 10 16 12 16
+
+   * - Plane
+     - Bits
+     - Banks
+     - Bank (words x bits)
+     - Macros
+     - Share of each macro used
+   * - data
+     - 2,359,296
+     - 8
+     - 576 x 512
+     - 320
+     - 90 %
+   * - row flips
+     - 2,359,296
+     - 1,024
+     - 36 x 64
+     - 1,024
+     - 28 %
+   * - column flips
+     - 2,359,296
+     - 1,024
+     - 36 x 64
+     - 1,024
+     - 28 %
+   * - total
+     - 7,077,888
+     - 2,056
+     -
+     - 2,368
+     - 36 % of 19.4 Mbit
+
+Every macro is a fakeregfile_128x64 (8.36 x 33.6 um), so the window store
+takes 0.67 mm\ :sup:`2` of macros before halos. A data bank is a grid of five
+by eight macros, and its fifth row of macros holds only words 512 to 575.
+
+.. list-table:: Flops
    :header-rows: 1
    :widths: 60 40
 
    * - Item
-     - Size at 9 slots
-   * - data plane SRAM
-     - 2.36 Mbit
-   * - each flip plane SRAM
-     - 2.36 Mbit
-   * - valid bits, both planes
-     - 73.7 kbit
+     - Bits
+   * - valid bits, both flip planes
+     - 73,728
    * - flip bank read registers, both planes
-     - 131 kbit
+     - 131,072
    * - band buffers
-     - 65.5 kbit
+     - 65,536
+   * - data bank read registers
+     - 4,096
+
+The layout follows from the commit bandwidth. A slot commits up to 64t flips
+in one cycle. The flips of engine e all fall in line (j0 mod 128) + e of one
+plane, but they can fall in any of the m/64 tiles of that line. With one
+macro per line and tile, every flip word of the slot has its own read and
+write port, so the read-modify-write of the whole slot takes one read cycle
+and one write cycle without a queue.
+
+The banking by index mod 128 rather than mod 64 leaves the read port for the
+band fill. Consecutive slots of a sweep use alternate halves, so the read
+port of a bank is free in at least every other commit cycle (two of five in
+half 0 at m = 320) and in every idle cycle. The write port carries only
+commit writes. The price is depth, because a bank holds only its nine slots
+of four group addresses, and 72 % of each flip macro is unused.
+
+The data plane is written by ingest and read by the output, up to eight rows
+per beat on both sides. Rows are banked by row mod 8 with one row per word, so
+a beat uses each bank at most once on each port.
+
+RAM wrapper
+~~~~~~~~~~~
+
+Every array that needs SRAM is an ``msn_ram_1r1w``. In the synthesis build
+(``MSN_ASAP7_MACROS``, set in ``syn/config.mk``) the wrapper tiles the array
+onto a grid of ceil(DEPTH/128) x ceil(WIDTH/64) fakeregfile_128x64 macros,
+and the upper address bits select the macro row. No wrapper instance becomes
+flops. The fakeram7 macros are not used because their single address port
+cannot take a read and a write in one cycle. Without the define the wrapper
+is a behavioural array for simulation, lint and elaboration.
+
+Storage that is cleared per slot, read many words at a time or read in full
+every cycle is written as flops in its own unit and never goes through the
+wrapper. Here that is the valid bits, the band buffers and the read
+registers.
+
+Window total
+~~~~~~~~~~~~
+
+The requirements give 2 Mbit of window at m = 512, which is eight blocks of
+512 x 512 received bits. The window holds 7.08 Mbit of SRAM in 2,368 macros
+and 274 kbit of flops. It has nine block slots because the arriving block is
+written into the slot of the block being output, behind its read pointer,
+while up to eight complete blocks are decoded. Each slot is kept three times. The
+received bits stay unmodified, so corrected ones and zeros are counted
+exactly, and the row and column flips have planes of their own, banked so
+that every flip of a slot commits in one cycle while the output reads a
+column tile per cycle.

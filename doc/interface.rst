@@ -953,6 +953,9 @@ predecessor: the column half of its row components is known to be zero, and a
 decode that places an error there fails. Components of pairs that do not exist
 are never decoded.
 
+The window store keeps W + 1 block slots in three planes, and its bank layout
+and memory budget are given in the HD window store note (Memory budget).
+
 Engines, slots and commits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -306,7 +306,10 @@ module tb_msn_hd_window;
 
   // At line rate the period is floor(T) and commits take min(N, period) consecutive cycles from
   // commit_phase on, wrapping at the period end, which is the scheduler's order shifted in time.
-  task automatic run_case(m_sel_e case_m_sel, int case_window, int case_passes, int case_line_rate);
+  // A start phase of 0 or more puts the output start that many cycles after the first commit read
+  // of its period, and a negative one draws the phase.
+  task automatic run_case(m_sel_e case_m_sel, int case_window, int case_passes, int case_line_rate,
+                          int start_phase = -1);
     int line_period;
     string pace;
 
@@ -328,7 +331,9 @@ module tb_msn_hd_window;
       if (period < 2 * beats + 48) period = 2 * beats + 48;
     end else begin
       if (commit_slots > period) commit_slots = period;
-      commit_phase = $urandom % period;
+      // The output starts in cycle 1 of the period and reads its first commit one cycle late.
+      commit_phase = (start_phase >= 0) ? (period - start_phase % period) % period
+                                        : $urandom % period;
     end
     // The leaving block must be read ahead of the arriving block that reuses its slot.
     ingest_offset = (line_rate != 0) ? OUT_MAX + 18 : period / 2;
@@ -338,6 +343,10 @@ module tb_msn_hd_window;
     pace = (line_rate != 0) ? "line rate" : "relaxed";
     $display("case %0d: E %0d m %0d W %0d passes %0d period %0d commit slots %0d from %0d, %s",
              case_count, ENGINES, m, window, passes, period, commit_slots, commit_phase, pace);
+    if (line_rate != 0) begin
+      $display("case %0d: output start %0d cycles after the first commit read", case_count,
+               (period - commit_phase) % period);
+    end
 
     foreach (model_flips[s, r]) model_flips[s][r] = '0;
     foreach (model_rx[s, r]) model_rx[s][r] = '0;
@@ -450,12 +459,27 @@ module tb_msn_hd_window;
     case_count++;
   endtask
 
+  // WORST BAND FILL
+  // Per m, the legal configuration with the most commit slots at E = 64 and three of the start
+  // phases at which the band-fill bound leaves no slack.
+  localparam int WORST_CASES = 3;
+  localparam int WORST_WINDOW[NUM_M] = '{7, 5, 7, 8, 6};
+  localparam int WORST_PASSES[NUM_M] = '{2, 4, 3, 3, 5};
+  localparam int WORST_PHASE[NUM_M][WORST_CASES] = '{
+      '{0, 7, 50},
+      '{3, 8, 78},
+      '{0, 7, 114},
+      '{5, 12, 131},
+      '{0, 7, 203}
+  };
+
   // MAIN
   initial begin
     m_sel_e pick_m;
     int pick_window;
     int pick_passes;
     int pick_line_rate;
+    int pick_phase;
 
     engines = ENGINES;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -478,16 +502,20 @@ module tb_msn_hd_window;
       if (!$value$plusargs("window=%d", pick_window)) pick_window = 5 + $urandom % 4;
       if (!$value$plusargs("passes=%d", pick_passes)) pick_passes = 1 + $urandom % 2;
       if (!$value$plusargs("line_rate=%d", pick_line_rate)) pick_line_rate = 0;
-      run_case(pick_m, pick_window, pick_passes, pick_line_rate);
+      if (!$value$plusargs("phase=%d", pick_phase)) pick_phase = -1;
+      run_case(pick_m, pick_window, pick_passes, pick_line_rate, pick_phase);
     end else begin
       run_case(m_sel_e'($urandom % 5), 5 + $urandom % 4, 1 + $urandom % 2, 0);
-      // Line rate with the most passes the limit allows at E = 64. Smaller E truncates the
-      // schedule, so every cycle of the period carries a commit.
-      run_case(M_256, 7, 2, 1);
-      run_case(M_320, 5, 4, 1);
-      run_case(M_384, 8, 2, 1);
-      run_case(M_448, 8, 3, 1);
-      run_case(M_512, 8, 3, 1);
+      // Smaller E truncates the schedule, so every cycle of the period carries a commit and the
+      // slack is only reported.
+      for (int sel = 0; sel < NUM_M; sel++) begin
+        for (int k = 0; k < WORST_CASES; k++) begin
+          run_case(m_sel_e'(sel), WORST_WINDOW[sel], WORST_PASSES[sel], 1, WORST_PHASE[sel][k]);
+          if (ENGINES == 64 && least_slack != 0) begin
+            $fatal(1, "band slack %0d at a start phase where the bound leaves none", least_slack);
+          end
+        end
+      end
     end
 
     $display("TEST PASSED");
