@@ -2,7 +2,8 @@
 module msn_frame_builder
   import msn_pkg::*;
 #(
-    parameter int QUEUE_DEPTH = 5
+    parameter int    QUEUE_DEPTH = 5,
+    parameter mode_t RESET_MODE  = MODE_RESET  // mode reported before the first frame
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
@@ -189,6 +190,7 @@ module msn_frame_builder
 
   // FRAME SEQUENCE
   msn_frame_sequencer #(
+      .RESET_MODE(RESET_MODE),
       .INFO_CNT_W(INFO_CNT_W),
       .ROWS_W    (ROWS_W)
   ) u_sequencer (
@@ -398,7 +400,7 @@ module msn_frame_builder
     if (!i_rst_n || i_srst) begin
       state_r       <= FRAME_APPLY;
       inflight_r    <= '0;
-      frame_mode_r  <= MODE_RESET;
+      frame_mode_r  <= RESET_MODE;
       frame_chain_r <= 1'b0;
       prbs_frame_r  <= 1'b0;
       info_bits_r   <= '0;

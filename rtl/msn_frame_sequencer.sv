@@ -2,6 +2,7 @@
 module msn_frame_sequencer
   import msn_pkg::*;
 #(
+    parameter mode_t RESET_MODE = MODE_RESET,
     parameter int INFO_CNT_W = 11,
     parameter int ROWS_W = 4
 ) (
@@ -149,8 +150,8 @@ module msn_frame_sequencer
     if (!i_rst_n || i_srst) begin
       started_r     <= 1'b0;
       mfi_r         <= '0;
-      line_mode_r   <= MODE_RESET;
-      target_mode_r <= MODE_RESET;
+      line_mode_r   <= RESET_MODE;
+      target_mode_r <= RESET_MODE;
       drain_left_r  <= '0;
       prev_drain_r  <= 1'b0;
     end else if (i_issue) begin

@@ -59,6 +59,7 @@ package msn_pkg;
 
   // INTERNAL BLOCK BEATS
   localparam int BEAT_W = 2048;
+  localparam int SD_SOFT_BEAT_W = BEAT_W * SD_SAMPLE_W;  // sample k at [3k+2:3k]
   localparam int BEAT_BITS_W = 12;
   localparam int BEAT_ROWS_MAX = 8;
   localparam int SLOT_W = 8;  // payload slot index and payload count

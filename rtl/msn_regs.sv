@@ -157,7 +157,7 @@ module msn_regs
   endfunction
 
   // The limit passes * (W - 1) * 1280 <= ENGINES * m is checked for each legal W with
-  // constant products only.
+  // constant products only. The SD build has no engine limit and keeps only the ranges.
   function automatic logic rx_cfg_legal(logic [WINDOW_W-1:0] window_size,
                                         logic [NUM_M-1:0][PASSES_W-1:0] passes);
     logic legal;
@@ -171,7 +171,7 @@ module msn_regs
       end
       for (int window = WINDOW_MIN; window <= WINDOW_MAX; window++) begin
         decode_load = int'(passes[m]) * ((window - 1) * LINE_BITS);
-        if ((int'(window_size) == window) && (decode_load > decode_limit)) begin
+        if ((BUILD_SD == 0) && (int'(window_size) == window) && (decode_load > decode_limit)) begin
           legal = 1'b0;
         end
       end

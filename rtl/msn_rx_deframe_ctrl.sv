@@ -2,8 +2,10 @@
 module msn_rx_deframe_ctrl
   import msn_pkg::*;
 #(
-    localparam int SHIFT_W  = 11,  // word placement in the assembly window, 0 to 2047
-    localparam int OFFSET_W = 11   // header field position in the extraction window
+    parameter  int     LINE_W   = HD_LINE_W,
+    parameter  m_sel_e RESET_M  = M_512,
+    localparam int     SHIFT_W  = 11,         // word placement in the assembly window, 0 to 2047
+    localparam int     OFFSET_W = 11          // header field position in the extraction window
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
@@ -34,7 +36,6 @@ module msn_rx_deframe_ctrl
     output logic                    o_start_unexpected
 );
 
-  localparam int LINE_W = HD_LINE_W;
   localparam int FILL_W = 12;
   localparam int HDR_IN_WORD_MAX = LINE_W - HDR_W;  // last start that keeps the header in one word
   localparam int FIELD_BASE = HDR_W - 1;  // extraction offset of a header starting at bit 0
@@ -226,8 +227,8 @@ module msn_rx_deframe_ctrl
       phase_r       <= PHASE_IDLE;
       fill_r        <= '0;
       row_r         <= '0;
-      frame_m_sel_r <= M_512;
-      next_m_sel_r  <= M_512;
+      frame_m_sel_r <= RESET_M;
+      next_m_sel_r  <= RESET_M;
       tag_r         <= 1'b0;
       await_r       <= 1'b0;
     end else begin

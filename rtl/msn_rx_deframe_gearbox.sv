@@ -3,32 +3,33 @@ module msn_rx_deframe_gearbox
   import msn_pkg::*;
 #(
     parameter  int DELAY   = 2,
+    parameter  int LINE_W  = HD_LINE_W,
+    parameter  int PLANES  = 1,          // bit planes moved side by side under one control
     localparam int SHIFT_W = 11
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_srst,
-    input  logic                   i_valid,
-    input  logic   [HD_LINE_W-1:0] i_data,
-    input  logic   [  SHIFT_W-1:0] i_shift,
-    input  logic                   i_restart,
-    input  logic                   i_beat,
-    input  logic                   i_header,
-    input  m_sel_e                 i_m_sel,
-    input  logic   [    ROW_W-1:0] i_row,
-    input  logic                   i_first,
-    input  logic                   i_last,
-    input  logic                   i_tag,
-    output logic                   o_valid,
-    output logic   [   BEAT_W-1:0] o_data,
-    output m_sel_e                 o_m_sel,
-    output logic   [    ROW_W-1:0] o_row,
-    output logic                   o_first,
-    output logic                   o_last,
-    output logic                   o_tag
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_srst,
+    input  logic                             i_valid,
+    input  logic   [ PLANES-1:0][LINE_W-1:0] i_data,
+    input  logic   [SHIFT_W-1:0]             i_shift,
+    input  logic                             i_restart,
+    input  logic                             i_beat,
+    input  logic                             i_header,
+    input  m_sel_e                           i_m_sel,
+    input  logic   [  ROW_W-1:0]             i_row,
+    input  logic                             i_first,
+    input  logic                             i_last,
+    input  logic                             i_tag,
+    output logic                             o_valid,
+    output logic   [ PLANES-1:0][BEAT_W-1:0] o_data,
+    output m_sel_e                           o_m_sel,
+    output logic   [  ROW_W-1:0]             o_row,
+    output logic                             o_first,
+    output logic                             o_last,
+    output logic                             o_tag
 );
 
-  localparam int LINE_W = HD_LINE_W;
   localparam int COARSE_STEP_W = 7;  // the first stage moves by multiples of 128 bits
   localparam int COARSE_W = LINE_W + (1 << SHIFT_W) - (1 << COARSE_STEP_W);
   localparam int ASSEMBLY_W = LINE_W + (1 << SHIFT_W) - 1;
@@ -54,10 +55,10 @@ module msn_rx_deframe_gearbox
   } step_t;
 
   // WORD DELAY
-  logic  [DELAY-1:0]              delay_valid_r;
-  step_t [DELAY-1:0]              delay_step_r;
-  logic  [DELAY-1:0][SHIFT_W-1:0] delay_shift_r;
-  logic  [DELAY-1:0][ LINE_W-1:0] delay_data_r;
+  logic  [DELAY-1:0]                          delay_valid_r;
+  step_t [DELAY-1:0]                          delay_step_r;
+  logic  [DELAY-1:0][SHIFT_W-1:0]             delay_shift_r;
+  logic  [DELAY-1:0][ PLANES-1:0][LINE_W-1:0] delay_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) delay_valid_r <= '0;
@@ -95,10 +96,10 @@ module msn_rx_deframe_gearbox
   end
 
   // COARSE SHIFT
-  logic                      coarse_valid_r;
-  step_t                     coarse_step_r;
-  logic  [COARSE_STEP_W-1:0] coarse_fine_shift_r;
-  logic  [     COARSE_W-1:0] coarse_r;
+  logic                                    coarse_valid_r;
+  step_t                                   coarse_step_r;
+  logic  [COARSE_STEP_W-1:0]               coarse_fine_shift_r;
+  logic  [       PLANES-1:0][COARSE_W-1:0] coarse_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) coarse_valid_r <= 1'b0;
@@ -108,14 +109,16 @@ module msn_rx_deframe_gearbox
   always_ff @(posedge i_clk) begin
     coarse_step_r <= delayed_step;
     coarse_fine_shift_r <= delayed_shift[COARSE_STEP_W-1:0];
-    coarse_r <= COARSE_W'(delay_data_r[DELAY-1])
-        << {delayed_shift[SHIFT_W-1:COARSE_STEP_W], COARSE_STEP_W'(0)};
+    for (int p = 0; p < PLANES; p++) begin
+      coarse_r[p] <= COARSE_W'(delay_data_r[DELAY-1][p])
+          << {delayed_shift[SHIFT_W-1:COARSE_STEP_W], COARSE_STEP_W'(0)};
+    end
   end
 
   // FINE SHIFT
-  logic                   fine_valid_r;
-  step_t                  fine_step_r;
-  logic  [ASSEMBLY_W-1:0] fine_r;
+  logic                               fine_valid_r;
+  step_t                              fine_step_r;
+  logic  [PLANES-1:0][ASSEMBLY_W-1:0] fine_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) fine_valid_r <= 1'b0;
@@ -124,42 +127,34 @@ module msn_rx_deframe_gearbox
 
   always_ff @(posedge i_clk) begin
     fine_step_r <= coarse_step_r;
-    fine_r <= ASSEMBLY_W'(coarse_r) << coarse_fine_shift_r;
+    for (int p = 0; p < PLANES; p++) begin
+      fine_r[p] <= ASSEMBLY_W'(coarse_r[p]) << coarse_fine_shift_r;
+    end
   end
 
-  // MERGE AND CONSUME
-  // A restart drops what the window held, because the bits before it belong to no frame.
-  logic [   ACC_W-1:0] acc_r;
-  logic [   ACC_W-1:0] acc_nxt;
-  logic [MERGED_W-1:0] merged;
-  logic [  BEAT_W-1:0] beat_mask;
+  // CONSUMED BITS
+  typedef enum logic [2:0] {
+    CONSUME_NONE,
+    CONSUME_HEADER,
+    CONSUME_LINE,
+    CONSUME_LINE_HEADER,
+    CONSUME_BEAT,
+    CONSUME_BEAT_HEADER
+  } consume_e;
+
+  consume_e              consume;
+  logic     [BEAT_W-1:0] beat_mask;
 
   always_comb begin
-    merged = MERGED_W'(fine_r) | MERGED_W'(fine_step_r.restart ? '0 : acc_r);
-
     unique case ({
       fine_step_r.restart, fine_step_r.beat, fine_step_r.header
     })
-      3'b001:  acc_nxt = merged[HDR_W+:ACC_W];
-      3'b100:  acc_nxt = merged[LINE_W+:ACC_W];
-      3'b101:  acc_nxt = merged[LINE_W+HDR_W+:ACC_W];
-      3'b010: begin
-        unique case (fine_step_r.m_sel)
-          M_320:   acc_nxt = merged[BITS_320+:ACC_W];
-          M_384:   acc_nxt = merged[BITS_384+:ACC_W];
-          M_448:   acc_nxt = merged[BITS_448+:ACC_W];
-          default: acc_nxt = merged[BITS_512+:ACC_W];
-        endcase
-      end
-      3'b011: begin
-        unique case (fine_step_r.m_sel)
-          M_320:   acc_nxt = merged[BITS_320+HDR_W+:ACC_W];
-          M_384:   acc_nxt = merged[BITS_384+HDR_W+:ACC_W];
-          M_448:   acc_nxt = merged[BITS_448+HDR_W+:ACC_W];
-          default: acc_nxt = merged[BITS_512+HDR_W+:ACC_W];
-        endcase
-      end
-      default: acc_nxt = merged[ACC_W-1:0];
+      3'b001:  consume = CONSUME_HEADER;
+      3'b100:  consume = CONSUME_LINE;
+      3'b101:  consume = CONSUME_LINE_HEADER;
+      3'b010:  consume = CONSUME_BEAT;
+      3'b011:  consume = CONSUME_BEAT_HEADER;
+      default: consume = CONSUME_NONE;
     endcase
 
     unique case (fine_step_r.m_sel)
@@ -168,6 +163,41 @@ module msn_rx_deframe_gearbox
       M_448:   beat_mask = {{(BEAT_W - BITS_448) {1'b0}}, {BITS_448{1'b1}}};
       default: beat_mask = '1;
     endcase
+  end
+
+  // MERGE AND CONSUME PER PLANE
+  // A restart drops what the window held, because the bits before it belong to no frame.
+  logic [PLANES-1:0][   ACC_W-1:0] acc_r;
+  logic [PLANES-1:0][   ACC_W-1:0] acc_nxt;
+  logic [PLANES-1:0][MERGED_W-1:0] merged;
+
+  always_comb begin
+    for (int p = 0; p < PLANES; p++) begin
+      merged[p] = MERGED_W'(fine_r[p]) | MERGED_W'(fine_step_r.restart ? '0 : acc_r[p]);
+
+      unique case (consume)
+        CONSUME_HEADER:      acc_nxt[p] = merged[p][HDR_W+:ACC_W];
+        CONSUME_LINE:        acc_nxt[p] = merged[p][LINE_W+:ACC_W];
+        CONSUME_LINE_HEADER: acc_nxt[p] = merged[p][LINE_W+HDR_W+:ACC_W];
+        CONSUME_BEAT: begin
+          unique case (fine_step_r.m_sel)
+            M_320:   acc_nxt[p] = merged[p][BITS_320+:ACC_W];
+            M_384:   acc_nxt[p] = merged[p][BITS_384+:ACC_W];
+            M_448:   acc_nxt[p] = merged[p][BITS_448+:ACC_W];
+            default: acc_nxt[p] = merged[p][BITS_512+:ACC_W];
+          endcase
+        end
+        CONSUME_BEAT_HEADER: begin
+          unique case (fine_step_r.m_sel)
+            M_320:   acc_nxt[p] = merged[p][BITS_320+HDR_W+:ACC_W];
+            M_384:   acc_nxt[p] = merged[p][BITS_384+HDR_W+:ACC_W];
+            M_448:   acc_nxt[p] = merged[p][BITS_448+HDR_W+:ACC_W];
+            default: acc_nxt[p] = merged[p][BITS_512+HDR_W+:ACC_W];
+          endcase
+        end
+        default:             acc_nxt[p] = merged[p][ACC_W-1:0];
+      endcase
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -182,7 +212,7 @@ module msn_rx_deframe_gearbox
 
   always_ff @(posedge i_clk) begin
     if (fine_valid_r && fine_step_r.beat) begin
-      o_data  <= merged[BEAT_W-1:0] & beat_mask;
+      for (int p = 0; p < PLANES; p++) o_data[p] <= merged[p][BEAT_W-1:0] & beat_mask;
       o_m_sel <= fine_step_r.m_sel;
       o_row   <= fine_step_r.row;
       o_first <= fine_step_r.first;
@@ -195,6 +225,7 @@ module msn_rx_deframe_gearbox
 `ifndef SYNTHESIS
   initial assert (DELAY >= 2);
   initial assert (BITS_256 == BITS_512);
+  initial assert (PLANES >= 1);
 
   a_restart_without_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)

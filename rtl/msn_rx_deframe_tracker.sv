@@ -1,7 +1,9 @@
 // Receive header tracking: mode, index prediction, chain, drain countdown and mode switch.
 module msn_rx_deframe_tracker
   import msn_pkg::*;
-(
+#(
+    parameter bit BUILD_SD = 1'b0
+) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_srst,
@@ -34,6 +36,9 @@ module msn_rx_deframe_tracker
     output mode_t                   o_rx_mode,
     output logic                    o_rx_mode_valid
 );
+
+  localparam code_e BUILD_CODE = BUILD_SD ? CODE_SD : CODE_HD;
+  localparam mode_t RESET_MODE = BUILD_SD ? MODE_RESET_SD : MODE_RESET;
 
   // PENDING FRAME
   logic pend_valid_r;
@@ -135,7 +140,7 @@ module msn_rx_deframe_tracker
     in_sync = !pend_lost_r && !lost;
     expected_mfi = mfi_r + MFI_W'(1);
     expected_mode = switch_r ? drain_mode_r : mode_r;
-    decoded = i_hdr_ok && mode_valid(i_hdr_fields.mode) && (i_hdr_fields.mode.code == CODE_HD) &&
+    decoded = i_hdr_ok && mode_valid(i_hdr_fields.mode) && (i_hdr_fields.mode.code == BUILD_CODE) &&
         (i_hdr_fields.mode.m_sel == pend_m_sel_r);
     accepted = decoded && (!mode_valid_r || (i_hdr_fields.mode == expected_mode));
 
@@ -189,7 +194,8 @@ module msn_rx_deframe_tracker
               drain_mode_nxt = i_hdr_fields.next_mode;
               drain_confirmed_nxt = !recover_take && (drain_count_r != '0) &&
                   (i_hdr_fields.drain == drain_count_r) && (i_hdr_fields.next_mode == drain_mode_r)
-                  && mode_valid(i_hdr_fields.next_mode) && (i_hdr_fields.next_mode.code == CODE_HD);
+                  && mode_valid(i_hdr_fields.next_mode) &&
+                  (i_hdr_fields.next_mode.code == BUILD_CODE);
             end
           end else begin
             info_mode_nxt = expected_mode;
@@ -254,21 +260,21 @@ module msn_rx_deframe_tracker
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) begin
       pend_valid_r      <= 1'b0;
-      pend_m_sel_r      <= M_512;
+      pend_m_sel_r      <= RESET_MODE.m_sel;
       pend_tag_r        <= 1'b0;
       pend_lost_r       <= 1'b0;
       mode_valid_r      <= 1'b0;
-      mode_r            <= MODE_RESET;
+      mode_r            <= RESET_MODE;
       mfi_r             <= '0;
       candidate_valid_r <= 1'b0;
       candidate_mfi_r   <= '0;
       drain_count_r     <= '0;
-      drain_mode_r      <= MODE_RESET;
+      drain_mode_r      <= RESET_MODE;
       drain_confirmed_r <= 1'b0;
       switch_r          <= 1'b0;
       announce_r        <= 1'b0;
       recover_valid_r   <= 1'b0;
-      recover_mode_r    <= MODE_RESET;
+      recover_mode_r    <= RESET_MODE;
       recover_mfi_r     <= '0;
       o_info_valid      <= 1'b0;
       o_info_emit       <= 1'b0;

@@ -1,11 +1,15 @@
 // Receive deframer: line words to block beats with decoded and tracked header fields.
 module msn_rx_deframer
   import msn_pkg::*;
-(
+#(
+    parameter  bit BUILD_SD = 1'b0,
+    localparam int LINE_W   = BUILD_SD ? SD_RX_LINE_W : HD_LINE_W,
+    localparam int OUT_W    = BUILD_SD ? SD_SOFT_BEAT_W : BEAT_W
+) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_srst,
-    input  logic     [ HD_LINE_W-1:0] i_data,
+    input  logic     [    LINE_W-1:0] i_data,
     input  logic                      i_valid,
     input  logic                      i_frame_start,
     input  logic     [LINE_POS_W-1:0] i_frame_pos,
@@ -15,7 +19,7 @@ module msn_rx_deframer
     output logic                      o_len_update,
     output m_sel_e                    o_len_m_sel,
     output logic                      o_beat_valid,
-    output logic     [    BEAT_W-1:0] o_beat_data,
+    output logic     [     OUT_W-1:0] o_beat_data,
     output rx_beat_t                  o_beat,
     output logic                      o_beat_hdr_err,
     output logic                      o_hdr_err,
@@ -31,6 +35,13 @@ module msn_rx_deframer
   localparam int OFFSET_W = 11;
   localparam int CODE_W = HDR_W - ALIGN_W;
   localparam int ERR_W = 3;
+
+  // An SD sample is {sign, reliability}. Each bit plane runs through its own gearbox lane, and
+  // the header is read from the sign plane.
+  localparam int PLANES = BUILD_SD ? SD_SAMPLE_W : 1;
+  localparam int WORD_BITS = BUILD_SD ? SD_LINE_SAMPLES : HD_LINE_W;
+  localparam int SIGN_PLANE = PLANES - 1;
+  localparam m_sel_e RESET_M = BUILD_SD ? MODE_RESET_SD.m_sel : MODE_RESET.m_sel;
 
   // CONTROL
   logic                  step_valid;
@@ -51,7 +62,10 @@ module msn_rx_deframer
   logic                  frame_tag;
   logic                  start_unexpected;
 
-  msn_rx_deframe_ctrl u_ctrl (
+  msn_rx_deframe_ctrl #(
+      .LINE_W (WORD_BITS),
+      .RESET_M(RESET_M)
+  ) u_ctrl (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_srst            (i_srst),
@@ -82,21 +96,21 @@ module msn_rx_deframer
   );
 
   // INPUT REGISTER
-  logic                   word_valid_r;
-  logic   [HD_LINE_W-1:0] word_r;
-  logic                   step_valid_r;
-  logic   [  SHIFT_W-1:0] step_shift_r;
-  logic                   step_restart_r;
-  logic                   step_beat_r;
-  logic                   step_header_r;
-  m_sel_e                 step_m_sel_r;
-  logic   [    ROW_W-1:0] step_row_r;
-  logic                   step_first_r;
-  logic                   step_last_r;
-  logic                   step_tag_r;
-  logic                   hdr_take_r;
-  logic   [ OFFSET_W-1:0] hdr_offset_r;
-  logic                   hdr_tag_r;
+  logic                  word_valid_r;
+  logic   [  LINE_W-1:0] word_r;
+  logic                  step_valid_r;
+  logic   [ SHIFT_W-1:0] step_shift_r;
+  logic                  step_restart_r;
+  logic                  step_beat_r;
+  logic                  step_header_r;
+  m_sel_e                step_m_sel_r;
+  logic   [   ROW_W-1:0] step_row_r;
+  logic                  step_first_r;
+  logic                  step_last_r;
+  logic                  step_tag_r;
+  logic                  hdr_take_r;
+  logic   [OFFSET_W-1:0] hdr_offset_r;
+  logic                  hdr_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) begin
@@ -125,28 +139,47 @@ module msn_rx_deframer
     hdr_tag_r      <= frame_tag;
   end
 
+  // BIT PLANES
+  logic   [PLANES-1:0][WORD_BITS-1:0] plane_word;
+  m_sel_e                             gearbox_m_sel_in;
+
+  for (genvar k = 0; k < WORD_BITS; k++) begin : g_word_sample
+    for (genvar p = 0; p < PLANES; p++) begin : g_plane
+      assign plane_word[p][k] = word_r[PLANES*k+p];
+    end
+  end
+
+  // The SD build has one frame length, so its lanes are built for m = 256 only.
+  if (BUILD_SD) begin : g_sd_length
+    assign gearbox_m_sel_in = M_256;
+  end else begin : g_hd_length
+    assign gearbox_m_sel_in = step_m_sel_r;
+  end
+
   // GEARBOX
-  logic                gearbox_valid;
-  logic   [BEAT_W-1:0] gearbox_data;
-  m_sel_e              gearbox_m_sel;
-  logic   [ ROW_W-1:0] gearbox_row;
-  logic                gearbox_first;
-  logic                gearbox_last;
-  logic                gearbox_tag;
+  logic                            gearbox_valid;
+  logic   [PLANES-1:0][BEAT_W-1:0] gearbox_data;
+  m_sel_e                          gearbox_m_sel;
+  logic   [ ROW_W-1:0]             gearbox_row;
+  logic                            gearbox_first;
+  logic                            gearbox_last;
+  logic                            gearbox_tag;
 
   msn_rx_deframe_gearbox #(
-      .DELAY(GEARBOX_DELAY)
+      .DELAY (GEARBOX_DELAY),
+      .LINE_W(WORD_BITS),
+      .PLANES(PLANES)
   ) u_gearbox (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_srst   (i_srst),
       .i_valid  (step_valid_r),
-      .i_data   (word_r),
+      .i_data   (plane_word),
       .i_shift  (step_shift_r),
       .i_restart(step_restart_r),
       .i_beat   (step_beat_r),
       .i_header (step_header_r),
-      .i_m_sel  (step_m_sel_r),
+      .i_m_sel  (gearbox_m_sel_in),
       .i_row    (step_row_r),
       .i_first  (step_first_r),
       .i_last   (step_last_r),
@@ -170,12 +203,14 @@ module msn_rx_deframer
   logic        [ ERR_W-1:0] hdr_errors;
   logic                     hdr_tag;
 
-  msn_rx_deframe_hdr_extract u_hdr_extract (
+  msn_rx_deframe_hdr_extract #(
+      .LINE_W(WORD_BITS)
+  ) u_hdr_extract (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_srst  (i_srst),
       .i_valid (word_valid_r),
-      .i_data  (word_r),
+      .i_data  (plane_word[SIGN_PLANE]),
       .i_take  (hdr_take_r),
       .i_offset(hdr_offset_r),
       .i_tag   (hdr_tag_r),
@@ -209,7 +244,9 @@ module msn_rx_deframer
   logic              info_hdr_err;
   logic              info_tag;
 
-  msn_rx_deframe_tracker u_tracker (
+  msn_rx_deframe_tracker #(
+      .BUILD_SD(BUILD_SD)
+  ) u_tracker (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_srst            (i_srst),
@@ -292,7 +329,6 @@ module msn_rx_deframer
 
   always_comb begin
     o_beat_valid = gearbox_valid && beat_emit;
-    o_beat_data = gearbox_data;
     o_beat_hdr_err = beat_hdr_err;
     o_beat = '{
         first: gearbox_first,
@@ -304,6 +340,13 @@ module msn_rx_deframer
         mfi: beat_mfi,
         row: gearbox_row
     };
+  end
+
+  // SAMPLES BACK IN BEAT ORDER
+  for (genvar k = 0; k < BEAT_W; k++) begin : g_beat_sample
+    for (genvar p = 0; p < PLANES; p++) begin : g_plane
+      assign o_beat_data[PLANES*k+p] = gearbox_data[p][k];
+    end
   end
 
   // ASSERTIONS
@@ -318,6 +361,10 @@ module msn_rx_deframer
 
   a_start_where_predicted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) !start_unexpected);
+
+  a_build_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+                   step_valid_r && BUILD_SD |-> step_m_sel_r == M_256);
 
   a_header_within_three :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)

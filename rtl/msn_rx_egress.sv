@@ -2,6 +2,7 @@
 module msn_rx_egress
   import msn_pkg::*;
 #(
+    parameter bit BUILD_SD = 1'b0,
     parameter int FIFO_DEPTH = 256,  // one m = 512 frame of words (202) and the pipeline
     localparam int BIP_ADD_W = 4,
     localparam int STATUS_W = 16,
@@ -39,6 +40,8 @@ module msn_rx_egress
   function automatic int max_beat_info();
     int most;
     mode_t mode;
+    if (BUILD_SD)
+      return int'(mode_rows_per_beat(MODE_RESET_SD.m_sel) * mode_info_per_row(MODE_RESET_SD));
     most = 0;
     for (int m_index = 0; m_index < NUM_M; m_index++) begin
       for (int t_index = 0; t_index < T_NUM; t_index++) begin
@@ -96,8 +99,9 @@ module msn_rx_egress
   beat_side_t              info_side;
 
   msn_rx_egress_descramble #(
-      .INFO_W(INFO_W),
-      .side_t(beat_side_t)
+      .BUILD_SD(BUILD_SD),
+      .INFO_W  (INFO_W),
+      .side_t  (beat_side_t)
   ) u_descramble (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -152,8 +156,9 @@ module msn_rx_egress
   word_side_t                           slots_side;
 
   msn_rx_egress_slots #(
-      .INFO_W(INFO_W),
-      .side_t(word_side_t)
+      .BUILD_SD(BUILD_SD),
+      .INFO_W  (INFO_W),
+      .side_t  (word_side_t)
   ) u_slots (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

@@ -2,8 +2,9 @@
 module msn_rx_egress_descramble
   import msn_pkg::*;
 #(
-    parameter int  INFO_W = 1964,  // most information bits in one beat
-    parameter type side_t = logic
+    parameter bit  BUILD_SD = 1'b0,
+    parameter int  INFO_W   = 1964,  // most information bits in one beat
+    parameter type side_t   = logic
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -19,12 +20,14 @@ module msn_rx_egress_descramble
 );
 
   localparam int T_NUM = T_MAX - T_MIN + 1;
-  localparam int NUM_MODES = NUM_M * T_NUM;
-  localparam int INDEX_W = $clog2(NUM_MODES);
+  localparam int NUM_MODES = BUILD_SD ? 1 : NUM_M * T_NUM;  // modes of the build
+  localparam int INDEX_W = BUILD_SD ? 1 : $clog2(NUM_MODES);
+  localparam code_e BUILD_CODE = BUILD_SD ? CODE_SD : CODE_HD;
   localparam int TABLE_N = INFO_W + SCR_LEN;
 
   // CONSTANT TABLES
   function automatic mode_t index_mode(int index);
+    if (BUILD_SD) return MODE_RESET_SD;
     return '{t_sel: t_sel_e'(index % T_NUM), m_sel: m_sel_e'(index / T_NUM), code: CODE_HD};
   endfunction
 
@@ -82,9 +85,17 @@ module msn_rx_egress_descramble
     assign compact[g] = rows_packed;
   end
 
+  // MODE INDEX
+  logic [INDEX_W-1:0] mode_index;
+
+  if (BUILD_SD) begin : g_sd_index
+    assign mode_index = '0;
+  end else begin : g_hd_index
+    assign mode_index = {i_mode.m_sel, 1'b0} + INDEX_W'(i_mode.m_sel) + INDEX_W'(i_mode.t_sel);
+  end
+
   // DESCRAMBLE
   // The sequence restarts with all ones at the first beat and jumps one beat per step.
-  logic [INDEX_W-1:0] mode_index;
   logic [SCR_LEN-1:0] state_r;
   logic [SCR_LEN-1:0] state_now;
   logic [SCR_LEN-1:0] state_nxt;
@@ -92,8 +103,7 @@ module msn_rx_egress_descramble
   logic [ INFO_W-1:0] info_nxt;
 
   always_comb begin
-    mode_index = {i_mode.m_sel, 1'b0} + INDEX_W'(i_mode.m_sel) + INDEX_W'(i_mode.t_sel);
-    state_now  = i_first ? '1 : state_r;
+    state_now = i_first ? '1 : state_r;
     for (int i = 0; i < INFO_W; i++) scramble[i] = ^(state_now & SCR_MASK[i]);
     for (int j = 0; j < SCR_LEN; j++) state_nxt[j] = ^(state_now & JUMP[mode_index][j]);
     info_nxt = (compact[mode_index] ^ scramble) & INFO_MASK[mode_index];
@@ -122,10 +132,10 @@ module msn_rx_egress_descramble
     initial assert (beat_info(g) <= INFO_W);
   end
 
-  a_hd_mode :
+  a_build_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) i_valid |-> mode_valid(
       i_mode
-  ) && i_mode.code == CODE_HD);
+  ) && i_mode.code == BUILD_CODE);
 `endif
 
 endmodule

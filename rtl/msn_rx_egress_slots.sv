@@ -2,9 +2,10 @@
 module msn_rx_egress_slots
   import msn_pkg::*;
 #(
-    parameter  int  INFO_W = 1964,
-    parameter  type side_t = logic,
-    localparam int  WORDS  = 2       // slot words that can end in one beat
+    parameter  bit  BUILD_SD = 1'b0,
+    parameter  int  INFO_W   = 1964,
+    parameter  type side_t   = logic,
+    localparam int  WORDS    = 2       // slot words that can end in one beat
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,8 +24,9 @@ module msn_rx_egress_slots
 );
 
   localparam int T_NUM = T_MAX - T_MIN + 1;
-  localparam int NUM_MODES = NUM_M * T_NUM;
-  localparam int INDEX_W = $clog2(NUM_MODES);
+  localparam int NUM_MODES = BUILD_SD ? 1 : NUM_M * T_NUM;  // modes of the build
+  localparam int INDEX_W = BUILD_SD ? 1 : $clog2(NUM_MODES);
+  localparam code_e BUILD_CODE = BUILD_SD ? CODE_SD : CODE_HD;
   localparam int FILL_W = $clog2(CLIENT_W);  // bits of an unfinished slot carried to the next beat
   localparam int TOTAL_W = FILL_W + 2;
   localparam int COARSE_STEP_W = 6;
@@ -35,6 +37,7 @@ module msn_rx_egress_slots
 
   // MODE CONSTANTS
   function automatic mode_t index_mode(int index);
+    if (BUILD_SD) return MODE_RESET_SD;
     return '{t_sel: t_sel_e'(index % T_NUM), m_sel: m_sel_e'(index / T_NUM), code: CODE_HD};
   endfunction
 
@@ -58,6 +61,13 @@ module msn_rx_egress_slots
 
   // SLOT BOUNDARIES AND COARSE SHIFT
   logic [INDEX_W-1:0] mode_index;
+
+  if (BUILD_SD) begin : g_sd_index
+    assign mode_index = '0;
+  end else begin : g_hd_index
+    assign mode_index = {i_mode.m_sel, 1'b0} + INDEX_W'(i_mode.m_sel) + INDEX_W'(i_mode.t_sel);
+  end
+
   logic [ FILL_W-1:0] fill_r;
   logic [ FILL_W-1:0] fill_now;
   logic [TOTAL_W-1:0] total;
@@ -65,9 +75,9 @@ module msn_rx_egress_slots
   logic [        1:0] words;
   logic [ SLOT_W-1:0] slot_r;  // index of the next slot to end
   logic [ SLOT_W-1:0] slot_now;
+  logic [ SLOT_W-1:0] slots_left;
 
   always_comb begin
-    mode_index = {i_mode.m_sel, 1'b0} + INDEX_W'(i_mode.m_sel) + INDEX_W'(i_mode.t_sel);
     fill_now = i_first ? '0 : fill_r;
     slot_now = i_first ? '0 : slot_r;
     total = TOTAL_W'(fill_now) + BEAT_INFO[mode_index];
@@ -84,6 +94,11 @@ module msn_rx_egress_slots
       words = 2'd0;
       remainder = total;
     end
+
+    // The SD stuff bits and the parity rows after the last slot span more than a slot, so the
+    // words past slot S are cut. The HD stuff is always shorter than a slot.
+    slots_left = SLOTS[mode_index] - slot_now;
+    if (BUILD_SD && (SLOT_W'(words) > slots_left)) words = slots_left[1:0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -236,9 +251,10 @@ module msn_rx_egress_slots
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_hd_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-                   i_valid |-> i_mode.code == CODE_HD);
+  a_build_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) i_valid |-> mode_valid(
+      i_mode
+  ) && i_mode.code == BUILD_CODE);
 
   a_beat_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
@@ -256,9 +272,9 @@ module msn_rx_egress_slots
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
                    coarse_valid_r |-> coarse_slot_r + SLOT_W'(coarse_words_r) <= coarse_slots_r);
 
-  a_count_below_slots :
+  a_count_within_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-                   coarse_valid_r && coarse_first_r |-> coarse_count_r < coarse_slots_r);
+                   coarse_valid_r && coarse_first_r |-> coarse_count_r <= coarse_slots_r);
 `endif
 
 endmodule

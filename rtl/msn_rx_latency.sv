@@ -2,7 +2,8 @@
 module msn_rx_latency
   import msn_pkg::*;
 #(
-    parameter int QUEUE = 4  // blocks with words in the egress at once
+    parameter int QUEUE  = 4,         // blocks with words in the egress at once
+    parameter int LINE_W = HD_LINE_W  // frame positions per line word (SD: samples)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -56,7 +57,7 @@ module msn_rx_latency
   logic   straddle_r;
   stamp_t block_stamp_r;
 
-  assign straddle = int'(i_frame_pos) + HDR_W >= HD_LINE_W;
+  assign straddle = int'(i_frame_pos) + HDR_W >= LINE_W;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) begin

@@ -336,7 +336,8 @@ module tb_msn_regs;
     check_read(A_IRQ_STATUS, 32'h0, 2);
   endtask
 
-  // Independent form of the receive limit: passes * (W - 1) * 1280 <= E * m.
+  // Independent form of the receive limit: passes * (W - 1) * 1280 <= E * m. The SD build has no
+  // engine limit (engines = 0) and checks the ranges only.
   function automatic logic rx_legal(logic [31:0] cfg, logic [31:0] passes, int engines);
     int window;
     window = int'(cfg[3:0]);
@@ -347,7 +348,7 @@ module tb_msn_regs;
       p = int'(passes[4*k+:4]);
       m = 256 + 64 * k;
       if (p < 1) return 1'b0;
-      if (p * (window - 1) * 1280 > engines * m) return 1'b0;
+      if (engines != 0 && p * (window - 1) * 1280 > engines * m) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -970,7 +971,7 @@ module tb_msn_regs;
       write_reg(A_RX_PASSES, passes);
       write_reg(A_RX_COMMIT, 32'h1);
       legal[0] = rx_legal(cfg, passes, ENGINES_HD);
-      legal[1] = rx_legal(cfg, passes, ENGINES_SD);
+      legal[1] = rx_legal(cfg, passes, 0);
       for (int d = 0; d < 2; d++) begin
         check_read(A_RX_COMMIT, 32'(legal[d]), d);
         check_read(A_IRQ_STATUS, legal[d] ? 32'h0 : 32'h8, d);

@@ -22,27 +22,27 @@ module tb_msn_rx_deframer;
   };
 
   // DUT
-  logic                  clk;
-  logic                  rst_n;
-  logic                  srst;
-  logic [    LINE_W-1:0] line_data;
-  logic                  line_valid;
-  logic                  frame_start;
-  logic [LINE_POS_W-1:0] frame_pos;
-  logic                  sync;
-  m_sel_e                m_sel;
-  logic                  loss;
-  logic                  len_update;
-  m_sel_e                len_m_sel;
-  logic                  beat_valid;
-  logic [    BEAT_W-1:0] beat_data;
-  rx_beat_t              beat;
-  logic                  beat_hdr_err;
-  logic                  hdr_err;
-  logic                  lom;
-  logic                  mode_change;
-  mode_t                 rx_mode;
-  logic                  rx_mode_valid;
+  logic                      clk;
+  logic                      rst_n;
+  logic                      srst;
+  logic     [    LINE_W-1:0] line_data;
+  logic                      line_valid;
+  logic                      frame_start;
+  logic     [LINE_POS_W-1:0] frame_pos;
+  logic                      sync;
+  m_sel_e                    m_sel;
+  logic                      loss;
+  logic                      len_update;
+  m_sel_e                    len_m_sel;
+  logic                      beat_valid;
+  logic     [    BEAT_W-1:0] beat_data;
+  rx_beat_t                  beat;
+  logic                      beat_hdr_err;
+  logic                      hdr_err;
+  logic                      lom;
+  logic                      mode_change;
+  mode_t                     rx_mode;
+  logic                      rx_mode_valid;
 
   msn_rx_deframer u_dut (
       .i_clk          (clk),
@@ -74,14 +74,14 @@ module tb_msn_rx_deframer;
   // Second decoder instance for a high-volume check of the header code alone.
   localparam int DECODER_VECTORS = 200_000;
 
-  logic                    check_valid;
-  logic [      CODE_W-1:0] check_code;
-  logic [            31:0] check_tag;
-  logic                    check_out_valid;
-  logic                    check_ok;
-  hdr_fields_t             check_fields;
-  logic [             2:0] check_errors;
-  logic [            31:0] check_out_tag;
+  logic                     check_valid;
+  logic        [CODE_W-1:0] check_code;
+  logic        [      31:0] check_tag;
+  logic                     check_out_valid;
+  logic                     check_ok;
+  hdr_fields_t              check_fields;
+  logic        [       2:0] check_errors;
+  logic        [      31:0] check_out_tag;
 
   msn_hdr_decoder #(
       .TAG_W(32)
@@ -129,13 +129,13 @@ module tb_msn_rx_deframer;
 
   // FRAMES AND EXPECTATIONS
   typedef struct {
-    m_sel_e           m_sel;        // length on the line
-    hdr_fields_t      fields;       // transmitted header fields
-    int               hdr_errors;   // bit errors in header bits 64 to 127
-    bit               error_parity; // one of them hits header bit 127
-    bit               reported;     // the aligner reports the start
-    bit               late_loss;    // the aligner declares loss just after the start
-    bit               srst_inside;  // a soft reset hits the middle of this frame
+    m_sel_e           m_sel;         // length on the line
+    hdr_fields_t      fields;        // transmitted header fields
+    int               hdr_errors;    // bit errors in header bits 64 to 127
+    bit               error_parity;  // one of them hits header bit 127
+    bit               reported;      // the aligner reports the start
+    bit               late_loss;     // the aligner declares loss just after the start
+    bit               srst_inside;   // a soft reset hits the middle of this frame
     bit               emit;
     mode_t            mode;
     logic [MFI_W-1:0] mfi;
@@ -156,16 +156,16 @@ module tb_msn_rx_deframer;
     m_sel_e m_sel;
   } start_t;
 
-  bit        line_q[$];
+  bit        line_q         [$];
   longint    sent_bits;
-  start_t    start_q[$];
-  longint    loss_q[$];
-  start_t    srst_q[$];
-  int        srst_frame_q[$];
+  start_t    start_q        [$];
+  longint    loss_q         [$];
+  start_t    srst_q         [$];
+  int        srst_frame_q   [$];
   int        frame_id;
   int        srst_left;
-  beat_exp_t expect_q[$];
-  m_sel_e    expect_len_q[$];
+  beat_exp_t expect_q       [$];
+  m_sel_e    expect_len_q   [$];
   mode_t     expect_switch_q[$];
   int        expect_hdr_err;
   int        expect_lom;
@@ -235,8 +235,8 @@ module tb_msn_rx_deframer;
     logic [BEAT_W-1:0] data;
     beat_exp_t expected;
 
-    start = stream_end();
-    header = encode_header(frame.fields);
+    start   = stream_end();
+    header  = encode_header(frame.fields);
     flipped = '0;
     if (frame.error_parity) flipped[HDR_W-1] = 1'b1;
     for (int e = int'(frame.error_parity); e < frame.hdr_errors; e++) begin
@@ -293,8 +293,8 @@ module tb_msn_rx_deframer;
     mode_t mode;
     mode = make_mode(m_value, t_value);
     for (int i = 0; i < frames; i++) begin
-      add_frame(make_frame(m_value, mode, first_mfi + MFI_W'(i), (i == 0) && first_chain_start,
-                           i != 0));
+      add_frame(make_frame(
+                m_value, mode, first_mfi + MFI_W'(i), (i == 0) && first_chain_start, i != 0));
     end
     add_loss();
     add_junk(LINE_W + $urandom_range(LINE_W));
@@ -354,7 +354,8 @@ module tb_msn_rx_deframer;
         if (beat !== expected.beat) begin
           $fatal(1, "beat sideband %p, expected %p", beat, expected.beat);
         end
-        if (beat_hdr_err !== expected.hdr_err) $fatal(1, "beat header error flag mfi %0d", beat.mfi);
+        if (beat_hdr_err !== expected.hdr_err)
+          $fatal(1, "beat header error flag mfi %0d", beat.mfi);
         if (beat_data !== expected.data) begin
           for (int i = 0; i < BEAT_W; i++) begin
             if (beat_data[i] !== expected.data[i]) begin
@@ -380,7 +381,8 @@ module tb_msn_rx_deframer;
     if (rst_n && !srst && mode_change) begin
       if (expect_switch_q.size() == 0) $fatal(1, "unexpected mode change");
       @(posedge clk);
-      if (!rx_mode_valid || rx_mode !== expect_switch_q[0]) $fatal(1, "mode after switch %p", rx_mode);
+      if (!rx_mode_valid || rx_mode !== expect_switch_q[0])
+        $fatal(1, "mode after switch %p", rx_mode);
       void'(expect_switch_q.pop_front());
     end
   end
@@ -403,10 +405,10 @@ module tb_msn_rx_deframer;
     if (seen_lom != expect_lom) $fatal(1, "%s: %0d LOM, expected %0d", name, seen_lom, expect_lom);
     if (expect_len_q.size() != 0) $fatal(1, "%s: length update missing", name);
     if (expect_switch_q.size() != 0) $fatal(1, "%s: mode change missing", name);
-    $display("%s: %0d frames, %0d beats, %0d header errors, %0d LOM", name, seen_frames, seen_beats,
-             seen_hdr_err, seen_lom);
+    $display("%s: %0d frames, %0d beats, %0d header errors, %0d LOM", name, seen_frames,
+             seen_beats, seen_hdr_err, seen_lom);
     seen_frames = 0;
-    seen_beats = 0;
+    seen_beats  = 0;
   endtask
 
   // TESTS
@@ -447,7 +449,7 @@ module tb_msn_rx_deframer;
     // Three errors are corrected, four are detected and the frame is predicted.
     for (int m_index = 0; m_index < NUM_M; m_index++) begin
       mode = make_mode(m_sel_e'(m_index), random_t());
-      mfi = MFI_W'($urandom);
+      mfi  = MFI_W'($urandom);
       add_junk_to_offset($urandom_range(LINE_W - 1), 1);
       for (int i = 0; i < 12; i++) begin
         frame = make_frame(mode.m_sel, mode, mfi + MFI_W'(i), 1'b0, i != 0);
@@ -500,8 +502,8 @@ module tb_msn_rx_deframer;
   endtask
 
   task automatic test_mode_without_drain();
-    mode_t mode;
-    mode_t other;
+    mode_t  mode;
+    mode_t  other;
     frame_t frame;
     mode  = make_mode(M_448, T_4);
     other = make_mode(M_448, T_2);
@@ -608,9 +610,20 @@ module tb_msn_rx_deframer;
     add_junk(LINE_W);
     expect_switch_q.push_back(to);
     if (agreeing) expect_len_q.push_back(to.m_sel);
-    name = $sformatf("lost countdown m=%0d t=%0d to t=%0d, drain errors %b, new errors %b",
-                     mode_m(from.m_sel), mode_t_value(from.t_sel), mode_t_value(to.t_sel),
-                     drain_errors[DRAIN_FRAMES:1], new_errors[3:0]);
+    name = $sformatf(
+        "lost countdown m=%0d t=%0d to t=%0d, drain errors %b, new errors %b",
+        mode_m(
+            from.m_sel
+        ),
+        mode_t_value(
+            from.t_sel
+        ),
+        mode_t_value(
+            to.t_sel
+        ),
+        drain_errors[DRAIN_FRAMES:1],
+        new_errors[3:0]
+    );
     run_stream(name, percent);
   endtask
 
@@ -690,7 +703,7 @@ module tb_msn_rx_deframer;
   endtask
 
   task automatic test_late_loss();
-    mode_t mode;
+    mode_t  mode;
     frame_t frame;
     mode = make_mode(M_320, T_2);
     add_junk_to_offset(300, 1);
@@ -713,7 +726,7 @@ module tb_msn_rx_deframer;
     logic [CODE_W-1:0] received;
   } vector_t;
 
-  vector_t vector_q[$];
+  vector_t vector_q        [$];
   int      decoder_checked;
   int      decoder_failed;
 
@@ -733,7 +746,7 @@ module tb_msn_rx_deframer;
         logic [HDR_W-1:0] corrected;
         int distance;
         corrected = encode_header(check_fields);
-        distance = $countones(corrected[HDR_W-1:ALIGN_W] ^ expected.received);
+        distance  = $countones(corrected[HDR_W-1:ALIGN_W] ^ expected.received);
         if (distance > 3 || distance != int'(check_errors)) begin
           $fatal(1, "decoder vector %0d miscorrected at distance %0d", check_out_tag, distance);
         end
@@ -775,7 +788,7 @@ module tb_msn_rx_deframer;
   endtask
 
   task automatic test_soft_reset();
-    mode_t mode;
+    mode_t  mode;
     frame_t frame;
     for (int round = 0; round < 2; round++) begin
       mode = make_mode(round == 0 ? M_256 : M_448, random_t());
@@ -789,6 +802,255 @@ module tb_msn_rx_deframer;
       add_junk(LINE_W);
       run_stream($sformatf("soft reset m=%0d", mode_m(mode.m_sel)), round == 0 ? 100 : 75);
     end
+  endtask
+
+  // SD BUILD
+  // A second deframer at SD parameters takes 640 soft samples per word. The header travels on
+  // the sign bits, and every beat must carry the received samples unchanged.
+  localparam int SD_FRAMES = 3;
+  localparam int SD_BEATS = SD_N / BEAT_ROWS_MAX;
+  localparam int SD_BEAT_SAMPLES = BEAT_W;
+
+  logic                          sd_line_valid;
+  logic     [  SD_RX_LINE_W-1:0] sd_line_data;
+  logic                          sd_frame_start;
+  logic     [    LINE_POS_W-1:0] sd_frame_pos;
+  logic                          sd_sync;
+  logic                          sd_loss;
+  logic                          sd_len_update;
+  m_sel_e                        sd_len_m_sel;
+  logic                          sd_beat_valid;
+  logic     [SD_SOFT_BEAT_W-1:0] sd_beat_data;
+  rx_beat_t                      sd_beat;
+  logic                          sd_beat_hdr_err;
+  logic                          sd_hdr_err;
+  logic                          sd_lom;
+  logic                          sd_mode_change;
+  mode_t                         sd_rx_mode;
+  logic                          sd_rx_mode_valid;
+
+  msn_rx_deframer #(
+      .BUILD_SD(1'b1)
+  ) u_dut_sd (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_srst         (1'b0),
+      .i_data         (sd_line_data),
+      .i_valid        (sd_line_valid),
+      .i_frame_start  (sd_frame_start),
+      .i_frame_pos    (sd_frame_pos),
+      .i_sync         (sd_sync),
+      .i_m_sel        (M_256),
+      .i_loss         (sd_loss),
+      .o_len_update   (sd_len_update),
+      .o_len_m_sel    (sd_len_m_sel),
+      .o_beat_valid   (sd_beat_valid),
+      .o_beat_data    (sd_beat_data),
+      .o_beat         (sd_beat),
+      .o_beat_hdr_err (sd_beat_hdr_err),
+      .o_hdr_err      (sd_hdr_err),
+      .o_lom          (sd_lom),
+      .o_mode_change  (sd_mode_change),
+      .o_rx_mode      (sd_rx_mode),
+      .o_rx_mode_valid(sd_rx_mode_valid)
+  );
+
+  typedef struct {
+    logic [SD_SOFT_BEAT_W-1:0] data;
+    rx_beat_t                  beat;
+    bit                        hdr_err;
+  } sd_beat_exp_t;
+
+  logic         [SD_SAMPLE_W-1:0] sd_line_q         [$];
+  longint                         sd_sent;
+  longint                         sd_start_q        [$];
+  longint                         sd_loss_q         [$];
+  sd_beat_exp_t                   sd_expect_q       [$];
+  int                             sd_expect_hdr_err;
+  int                             sd_seen_hdr_err;
+  int                             sd_seen_beats;
+  int                             sd_seen_frames;
+  int                             sd_valid_percent;
+  bit                             sd_driving;
+  bit                             sd_sync_level;
+
+  function automatic longint sd_stream_end();
+    return sd_sent + longint'(sd_line_q.size());
+  endfunction
+
+  function automatic void sd_add_junk(int samples);
+    for (int i = 0; i < samples; i++) sd_line_q.push_back(SD_SAMPLE_W'($urandom));
+  endfunction
+
+  // A frame whose header carries the given mode, with sign errors in header bits 64 to 127.
+  // The expected sideband is what the receiver predicts or decodes for it.
+  function automatic void sd_add_frame(
+      mode_t hdr_mode, logic [MFI_W-1:0] hdr_mfi, bit chain_start, int hdr_errors,
+      logic [MFI_W-1:0] expect_mfi, bit expect_chain_start, bit expect_linked, bit expect_hdr_err);
+    hdr_fields_t fields;
+    logic [HDR_W-1:0] header;
+    logic [HDR_W-1:0] flipped;
+    logic [SD_SAMPLE_W-1:0] sample;
+    sd_beat_exp_t expected;
+    int flip;
+
+    sd_start_q.push_back(sd_stream_end());
+    fields = '{
+        reserved: '0,
+        next_mode: hdr_mode,
+        drain: '0,
+        chain_start: chain_start,
+        mode: hdr_mode,
+        mfi: hdr_mfi
+    };
+    header = encode_header(fields);
+    flipped = '0;
+    for (int e = 0; e < hdr_errors; e++) begin
+      do flip = ALIGN_W + $urandom_range(CODE_W - 1); while (flipped[flip]);
+      flipped[flip] = 1'b1;
+    end
+    header ^= flipped;
+    for (int i = 0; i < HDR_W; i++) begin
+      sample = SD_SAMPLE_W'($urandom);
+      sample[SD_SAMPLE_W-1] = header[i];
+      sd_line_q.push_back(sample);
+    end
+
+    for (int b = 0; b < SD_BEATS; b++) begin
+      for (int k = 0; k < SD_BEAT_SAMPLES; k++) begin
+        sample = SD_SAMPLE_W'($urandom);
+        expected.data[SD_SAMPLE_W*k+:SD_SAMPLE_W] = sample;
+        sd_line_q.push_back(sample);
+      end
+      expected.hdr_err = expect_hdr_err;
+      expected.beat = '{
+          first: b == 0,
+          last: b == SD_BEATS - 1,
+          linked: expect_linked,
+          chain_start: expect_chain_start,
+          uncorrectable: 1'b0,
+          mode: MODE_RESET_SD,
+          mfi: expect_mfi,
+          row: ROW_W'(b * BEAT_ROWS_MAX)
+      };
+      sd_expect_q.push_back(expected);
+    end
+    if (expect_hdr_err) sd_expect_hdr_err++;
+  endfunction
+
+  function automatic void sd_add_segment(int frames);
+    logic [MFI_W-1:0] mfi;
+    bit chain_start;
+    mfi = MFI_W'($urandom);
+    chain_start = 1'($urandom);
+    for (int i = 0; i < frames; i++) begin
+      sd_add_frame(MODE_RESET_SD, mfi + MFI_W'(i), chain_start && (i == 0), $urandom_range(3),
+                   mfi + MFI_W'(i), chain_start && (i == 0), i != 0, 1'b0);
+    end
+    sd_loss_q.push_back(sd_stream_end());
+    sd_add_junk(SD_LINE_SAMPLES + $urandom_range(SD_LINE_SAMPLES));
+  endfunction
+
+  // SD ALIGNER MODEL
+  always @(negedge clk) begin
+    sd_line_valid  = 1'b0;
+    sd_frame_start = 1'b0;
+    sd_loss        = 1'b0;
+    if (sd_driving && sd_line_q.size() >= SD_LINE_SAMPLES && $urandom_range(
+            99
+        ) < sd_valid_percent) begin
+      sd_line_valid = 1'b1;
+      for (int k = 0; k < SD_LINE_SAMPLES; k++) begin
+        sd_line_data[SD_SAMPLE_W*k+:SD_SAMPLE_W] = sd_line_q.pop_front();
+      end
+      if (sd_start_q.size() != 0 && sd_start_q[0] < sd_sent + SD_LINE_SAMPLES) begin
+        sd_frame_start = 1'b1;
+        sd_frame_pos   = LINE_POS_W'(sd_start_q[0] - sd_sent);
+        sd_sync_level  = 1'b1;
+        void'(sd_start_q.pop_front());
+      end
+      if (sd_loss_q.size() != 0 && sd_loss_q[0] < sd_sent + SD_LINE_SAMPLES) begin
+        sd_loss = 1'b1;
+        sd_sync_level = 1'b0;
+        void'(sd_loss_q.pop_front());
+      end
+      sd_sent += SD_LINE_SAMPLES;
+    end
+    sd_sync = sd_sync_level;
+  end
+
+  // SD MONITOR
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sd_beat_valid) begin
+        sd_beat_exp_t expected;
+        if (sd_expect_q.size() == 0) $fatal(1, "sd: unexpected beat row %0d", sd_beat.row);
+        expected = sd_expect_q.pop_front();
+        if (sd_beat !== expected.beat) begin
+          $fatal(1, "sd: beat sideband %p, expected %p", sd_beat, expected.beat);
+        end
+        if (sd_beat_hdr_err !== expected.hdr_err) $fatal(1, "sd: beat header error flag");
+        if (sd_beat_data !== expected.data) begin
+          for (int k = 0; k < SD_BEAT_SAMPLES; k++) begin
+            if (sd_beat_data[SD_SAMPLE_W*k+:SD_SAMPLE_W] !== expected.data[SD_SAMPLE_W*k+:SD_SAMPLE_W])
+            begin
+              $fatal(1, "sd: sample %0d mfi %0d row %0d", k, sd_beat.mfi, sd_beat.row);
+            end
+          end
+        end
+        sd_seen_beats++;
+        if (sd_beat.last) sd_seen_frames++;
+      end
+      if (sd_hdr_err) sd_seen_hdr_err++;
+      if (sd_lom || sd_len_update || sd_mode_change) $fatal(1, "sd: unexpected tracker event");
+      if (sd_rx_mode_valid && sd_rx_mode !== MODE_RESET_SD) $fatal(1, "sd: mode %p", sd_rx_mode);
+    end
+  end
+
+  task automatic sd_run_stream(string name, int percent);
+    sd_valid_percent = percent;
+    sd_driving = 1'b1;
+    while (sd_line_q.size() >= SD_LINE_SAMPLES) @(posedge clk);
+    sd_driving = 1'b0;
+    sd_line_q.delete();
+    repeat (40) @(posedge clk);
+    if (sd_expect_q.size() != 0) $fatal(1, "%s: %0d beats missing", name, sd_expect_q.size());
+    if (sd_start_q.size() != 0 || sd_loss_q.size() != 0) $fatal(1, "%s: aligner events left", name);
+    if (sd_seen_hdr_err != sd_expect_hdr_err) begin
+      $fatal(1, "%s: %0d header errors, expected %0d", name, sd_seen_hdr_err, sd_expect_hdr_err);
+    end
+    $display("%s: %0d frames, %0d beats, %0d header errors", name, sd_seen_frames, sd_seen_beats,
+             sd_seen_hdr_err);
+    sd_seen_frames = 0;
+    sd_seen_beats  = 0;
+  endtask
+
+  // Every segment locks at a random sample offset, with up to three sign errors per header.
+  task automatic test_sd_lock();
+    for (int round = 0; round < 8; round++) begin
+      sd_add_junk($urandom_range(3 * SD_LINE_SAMPLES - 1));
+      sd_add_segment(SD_FRAMES);
+    end
+    sd_run_stream("sd lock", 100);
+    for (int round = 0; round < 4; round++) begin
+      sd_add_junk($urandom_range(3 * SD_LINE_SAMPLES - 1));
+      sd_add_segment(SD_FRAMES);
+    end
+    sd_run_stream("sd lock with gaps", 70);
+  endtask
+
+  // An HD mode, even at m = 256, is a header error in the SD build, and the frame keeps its
+  // predicted place in the chain.
+  task automatic test_sd_hd_header();
+    mode_t hd_mode;
+    hd_mode = '{t_sel: T_2, m_sel: M_256, code: CODE_HD};
+    sd_add_junk($urandom_range(SD_LINE_SAMPLES - 1));
+    sd_add_frame(MODE_RESET_SD, 8'd40, 1'b1, 0, 8'd40, 1'b1, 1'b0, 1'b0);
+    sd_add_frame(hd_mode, 8'd41, 1'b0, 0, 8'd41, 1'b0, 1'b1, 1'b1);
+    sd_add_frame(MODE_RESET_SD, 8'd42, 1'b0, 3, 8'd42, 1'b0, 1'b1, 1'b0);
+    sd_loss_q.push_back(sd_stream_end());
+    sd_add_junk(SD_LINE_SAMPLES);
+    sd_run_stream("sd header with an HD mode", 100);
   endtask
 
   // WATCHDOG
@@ -818,6 +1080,11 @@ module tb_msn_rx_deframer;
     line_data = '0;
     frame_pos = '0;
     m_sel = M_512;
+    sd_sync_level = 1'b0;
+    sd_driving = 1'b0;
+    sd_sent = 0;
+    sd_line_data = '0;
+    sd_frame_pos = '0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
@@ -833,6 +1100,8 @@ module tb_msn_rx_deframer;
     test_mode_without_countdown();
     test_late_loss();
     test_soft_reset();
+    test_sd_lock();
+    test_sd_hd_header();
 
     $display("TEST PASSED");
     $finish;

@@ -9,24 +9,44 @@ module tb_msn_rx_egress;
   localparam int BIP_W = 8;
 
   // DUT
-  logic                clk;
-  logic                rst_n;
-  logic                srst;
-  logic                beat_valid;
-  logic [  BEAT_W-1:0] beat_data;
-  rx_beat_t            beat;
-  logic                beat_hdr_err;
-  logic [CLIENT_W-1:0] rx_tdata;
-  logic                rx_tvalid;
-  logic                rx_tuser;
-  logic [CLIENT_W-1:0] payload_word;
-  logic                payload_valid;
-  logic                word_out;
-  logic                block_out;
-  logic [         3:0] bip_err_add;
-  logic [        31:0] oh_user;
-  logic [        15:0] oh_status;
-  logic [ LEVEL_W-1:0] fifo_level;
+  // The HD and SD builds of the egress share the block source, and sd_active picks the one that
+  // takes the beats and is checked.
+  logic                    clk;
+  logic                    rst_n;
+  logic                    srst;
+  logic                    sd_active;
+  logic                    beat_valid;
+  logic     [  BEAT_W-1:0] beat_data;
+  rx_beat_t                beat;
+  logic                    beat_hdr_err;
+  logic     [CLIENT_W-1:0] rx_tdata;
+  logic                    rx_tvalid;
+  logic                    rx_tuser;
+  logic     [CLIENT_W-1:0] payload_word;
+  logic                    payload_valid;
+  logic                    word_out;
+  logic                    block_out;
+  logic     [         3:0] bip_err_add;
+  logic     [        31:0] oh_user;
+  logic     [        15:0] oh_status;
+  logic     [ LEVEL_W-1:0] fifo_level;
+
+  typedef struct packed {
+    logic [CLIENT_W-1:0] rx_tdata;
+    logic                rx_tvalid;
+    logic                rx_tuser;
+    logic [CLIENT_W-1:0] payload_word;
+    logic                payload_valid;
+    logic                word_out;
+    logic                block_out;
+    logic [3:0]          bip_err_add;
+    logic [31:0]         oh_user;
+    logic [15:0]         oh_status;
+    logic [LEVEL_W-1:0]  fifo_level;
+  } dut_out_t;
+
+  dut_out_t hd_out;
+  dut_out_t sd_out;
 
   msn_rx_egress #(
       .FIFO_DEPTH(FIFO_DEPTH)
@@ -34,22 +54,57 @@ module tb_msn_rx_egress;
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_srst         (srst),
-      .i_beat_valid   (beat_valid),
+      .i_beat_valid   (beat_valid && !sd_active),
       .i_beat_data    (beat_data),
       .i_beat         (beat),
       .i_beat_hdr_err (beat_hdr_err),
-      .o_rx_tdata     (rx_tdata),
-      .o_rx_tvalid    (rx_tvalid),
-      .o_rx_tuser     (rx_tuser),
-      .o_payload_word (payload_word),
-      .o_payload_valid(payload_valid),
-      .o_word_out     (word_out),
-      .o_block_out    (block_out),
-      .o_bip_err_add  (bip_err_add),
-      .o_oh_user      (oh_user),
-      .o_oh_status    (oh_status),
-      .o_fifo_level   (fifo_level)
+      .o_rx_tdata     (hd_out.rx_tdata),
+      .o_rx_tvalid    (hd_out.rx_tvalid),
+      .o_rx_tuser     (hd_out.rx_tuser),
+      .o_payload_word (hd_out.payload_word),
+      .o_payload_valid(hd_out.payload_valid),
+      .o_word_out     (hd_out.word_out),
+      .o_block_out    (hd_out.block_out),
+      .o_bip_err_add  (hd_out.bip_err_add),
+      .o_oh_user      (hd_out.oh_user),
+      .o_oh_status    (hd_out.oh_status),
+      .o_fifo_level   (hd_out.fifo_level)
   );
+
+  msn_rx_egress #(
+      .BUILD_SD  (1'b1),
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_dut_sd (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_srst         (srst),
+      .i_beat_valid   (beat_valid && sd_active),
+      .i_beat_data    (beat_data),
+      .i_beat         (beat),
+      .i_beat_hdr_err (beat_hdr_err),
+      .o_rx_tdata     (sd_out.rx_tdata),
+      .o_rx_tvalid    (sd_out.rx_tvalid),
+      .o_rx_tuser     (sd_out.rx_tuser),
+      .o_payload_word (sd_out.payload_word),
+      .o_payload_valid(sd_out.payload_valid),
+      .o_word_out     (sd_out.word_out),
+      .o_block_out    (sd_out.block_out),
+      .o_bip_err_add  (sd_out.bip_err_add),
+      .o_oh_user      (sd_out.oh_user),
+      .o_oh_status    (sd_out.oh_status),
+      .o_fifo_level   (sd_out.fifo_level)
+  );
+
+  assign {rx_tdata, rx_tvalid, rx_tuser, payload_word, payload_valid, word_out, block_out,
+          bip_err_add, oh_user, oh_status, fifo_level} = sd_active ? sd_out : hd_out;
+
+  // The idle build must stay silent.
+  always @(posedge clk) begin
+    if (rst_n && (sd_active ? hd_out.rx_tvalid || hd_out.block_out
+                            : sd_out.rx_tvalid || sd_out.block_out)) begin
+      $fatal(1, "output from the idle build");
+    end
+  end
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -67,19 +122,19 @@ module tb_msn_rx_egress;
   } beat_t;
 
   typedef struct {
-    mode_t            mode;
-    int               count;          // payload count sent
-    int               count_field;    // value written into the count copies
-    int               copy_error;     // which count copy is corrupted, -1 for none
-    bit               uncorrectable;
-    bit               linked;
-    bit               hdr_err;
-    int               slot_errors;    // bit flips in the payload slots
-    int               stuff_errors;   // bit flips after the last slot
-    bit               bip_field_error;
-    logic [31:0]      user;
-    bit               remote_defect;
-    bit               remote_uncorrectable;
+    mode_t       mode;
+    int          count;                 // payload count sent
+    int          count_field;           // value written into the count copies
+    int          copy_error;            // which count copy is corrupted, -1 for none
+    bit          uncorrectable;
+    bit          linked;
+    bit          hdr_err;
+    int          slot_errors;           // bit flips in the payload slots
+    int          stuff_errors;          // bit flips after the last slot
+    bit          bip_field_error;
+    logic [31:0] user;
+    bit          remote_defect;
+    bit          remote_uncorrectable;
   } block_cfg_t;
 
   typedef struct {
@@ -87,32 +142,43 @@ module tb_msn_rx_egress;
     logic [15:0] status;
   } oh_expect_t;
 
-  beat_t      beat_q[$];
-  word_t      word_expect_q[$];
-  oh_expect_t oh_expect_q[$];
-  int         word_index;
-  logic [BIP_W-1:0] sent_bip;       // transmitter BIP-8 of the previous block
-  logic [BIP_W-1:0] received_bip;   // BIP-8 of the previous block as received
-  bit         previous_valid;
-  bit         previous_hdr_err;
-  int         expect_bip_errors;
-  int         seen_bip_errors;
-  int         seen_words;
-  int         seen_blocks;
-  int         sent_blocks;
-  int         max_level;
-  int         mfi;
+  beat_t                  beat_q                                                   [$];
+  word_t                  word_expect_q                                            [$];
+  oh_expect_t             oh_expect_q                                              [$];
+  int                     word_index;
+  logic       [BIP_W-1:0] sent_bip;  // transmitter BIP-8 of the previous block
+  logic       [BIP_W-1:0] received_bip;  // BIP-8 of the previous block as received
+  bit                     previous_valid;
+  bit                     previous_hdr_err;
+  int                     expect_bip_errors;
+  int                     seen_bip_errors;
+  int                     seen_words;
+  int                     seen_blocks;
+  int                     sent_blocks;
+  int                     max_level;
+  int                     mfi;
 
+  // SD rows 239 to 255 are column parity, so an SD block has 239 information rows.
   function automatic int info_per_row(mode_t mode);
+    if (mode.code == CODE_SD) return SD_K;
     return int'(mode_m(mode.m_sel)) - (10 * (int'(mode.t_sel) + T_MIN) + 1);
   endfunction
 
+  function automatic int info_rows(mode_t mode);
+    return (mode.code == CODE_SD) ? SD_K : int'(mode_m(mode.m_sel));
+  endfunction
+
   function automatic int slots_of(mode_t mode);
-    return (int'(mode_m(mode.m_sel)) * info_per_row(mode) - OH_W) / CLIENT_W;
+    return (info_rows(mode) * info_per_row(mode) - OH_W) / CLIENT_W;
   endfunction
 
   function automatic int count_max_of(mode_t mode);
+    if (mode.code == CODE_SD) return slots_of(mode);
     return (HDR_W + int'(mode_m(mode.m_sel)) ** 2) / HD_LINE_W - 2;
+  endfunction
+
+  function automatic int line_w_of(mode_t mode);
+    return (mode.code == CODE_SD) ? SD_LINE_SAMPLES : HD_LINE_W;
   endfunction
 
   function automatic logic [CLIENT_W-1:0] random_word(int index);
@@ -142,7 +208,7 @@ module tb_msn_rx_egress;
     k = info_per_row(cfg.mode);
     rows = int'(mode_rows_per_beat(cfg.mode.m_sel));
     slots = slots_of(cfg.mode);
-    info_bits = m * k;
+    info_bits = info_rows(cfg.mode) * k;
     info = new[info_bits];
 
     // Overhead
@@ -194,15 +260,14 @@ module tb_msn_rx_egress;
         end
       end
     end
-    oh_expect_q.push_back('{
-        user: cfg.user,
-        status: {
-          cfg.mode,
-          1'(cfg.remote_uncorrectable),
-          1'(cfg.remote_defect),
-          8'((cfg.count_field <= count_max_of(cfg.mode)) ? cfg.count_field : 0)
-        }
-    });
+    oh_expect_q.push_back('{user: cfg.user,
+                          status: {
+                            cfg.mode,
+                            1'(cfg.remote_uncorrectable),
+                            1'(cfg.remote_defect),
+                            8'((cfg.count_field <= count_max_of(cfg.mode)) ? cfg.count_field : 0)
+                          }
+                          });
     if (cfg.linked && !cfg.hdr_err && previous_valid && !previous_hdr_err) begin
       expect_bip_errors += $countones(overhead[39:32] ^ received_bip);
     end
@@ -224,7 +289,7 @@ module tb_msn_rx_egress;
         for (int c = 0; c < m; c++) begin
           int n;
           n = (b * rows + r) * k + c;
-          next_beat.data[r*m+c] = (c < k) ? info[n] ^ scramble[n] : 1'($urandom);
+          next_beat.data[r*m+c] = (c < k && n < info_bits) ? info[n] ^ scramble[n] : 1'($urandom);
         end
       end
       next_beat.beat = '{
@@ -266,6 +331,7 @@ module tb_msn_rx_egress;
   // Block n starts at ceil(n * L / 1280) cycles, the full line rate, and its beats come
   // back to back (burst) or spread over the period.
   bit     burst;
+  int     line_w;
   longint block_start_bits;
   longint cycle;
 
@@ -278,10 +344,10 @@ module tb_msn_rx_egress;
     int     spare;
     frame_bits = longint'(HDR_W) + longint'(mode_m(mode.m_sel)) ** 2;
     while (beat_q.size() != 0) begin
-      start_cycle = (block_start_bits + HD_LINE_W - 1) / HD_LINE_W;
+      start_cycle = (block_start_bits + line_w - 1) / line_w;
       while (cycle < start_cycle) @(negedge clk);
       beats = int'(mode_m(mode.m_sel) / mode_rows_per_beat(mode.m_sel));
-      spare = int'((block_start_bits + frame_bits) / HD_LINE_W - start_cycle) - beats - 1;
+      spare = int'((block_start_bits + frame_bits) / line_w - start_cycle) - beats - 1;
       for (int b = 0; b < beats; b++) begin
         beat_t next_beat;
         next_beat = beat_q.pop_front();
@@ -306,7 +372,7 @@ module tb_msn_rx_egress;
   task automatic align_start();
     @(negedge clk);
     while (fifo_level != '0) @(negedge clk);
-    block_start_bits = (cycle + 2) * HD_LINE_W;
+    block_start_bits = (cycle + 2) * line_w;
   endtask
 
   // MONITOR
@@ -406,7 +472,11 @@ module tb_msn_rx_egress;
     mode_t mode;
     block_cfg_t cfg;
     for (int round = 0; round < 3; round++) begin
-      mode = '{t_sel: t_sel_e'($urandom_range(2)), m_sel: m_sel_e'($urandom_range(4)), code: CODE_HD};
+      mode = '{
+          t_sel: t_sel_e'($urandom_range(2)),
+          m_sel: m_sel_e'($urandom_range(4)),
+          code: CODE_HD
+      };
       for (int i = 0; i < 12; i++) begin
         cfg = default_cfg(mode, i != 0 && i != 6);
         cfg.slot_errors = (i % 2 == 1 || i == 8) ? $urandom_range(1, 9) : 0;
@@ -414,7 +484,8 @@ module tb_msn_rx_egress;
         cfg.bip_field_error = (i == 4);
         cfg.copy_error = (i % 4 == 1) ? $urandom_range(2) : -1;
         cfg.hdr_err = (i == 8);
-        if (i == 10) cfg.count_field = count_max_of(mode) + 1 + $urandom_range(255 - count_max_of(mode) - 1);
+        if (i == 10)
+          cfg.count_field = count_max_of(mode) + 1 + $urandom_range(255 - count_max_of(mode) - 1);
         build_block(cfg);
       end
       burst = round != 1;
@@ -429,7 +500,11 @@ module tb_msn_rx_egress;
     block_cfg_t cfg;
     int beats;
     for (int round = 0; round < 4; round++) begin
-      mode = '{t_sel: t_sel_e'($urandom_range(2)), m_sel: m_sel_e'($urandom_range(4)), code: CODE_HD};
+      mode = '{
+          t_sel: t_sel_e'($urandom_range(2)),
+          m_sel: m_sel_e'($urandom_range(4)),
+          code: CODE_HD
+      };
       beats = int'(mode_m(mode.m_sel) / mode_rows_per_beat(mode.m_sel));
       for (int i = 0; i < 3; i++) begin
         cfg = default_cfg(mode, i != 0);
@@ -481,10 +556,43 @@ module tb_msn_rx_egress;
         build_block(cfg);
       end
       srst = 1'b0;
-      block_start_bits = cycle * HD_LINE_W;
+      block_start_bits = cycle * line_w;
       send_blocks(mode);
       finish_run($sformatf("soft reset %0d", round));
     end
+  endtask
+
+  // Every SD block ends with 545 stuff bits and 17 parity rows, more than a slot, and no word
+  // may come from them.
+  task automatic test_sd();
+    mode_t mode;
+    block_cfg_t cfg;
+    mode = MODE_RESET_SD;
+    if (slots_of(mode) != int'(mode_slots(mode))) $fatal(1, "tb SD slot count");
+    sd_active = 1'b1;
+    line_w = line_w_of(mode);
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < 12; i++) begin
+        cfg = default_cfg(mode, i != 0 && i != 7);
+        if (i % 4 == 2) cfg.count = count_max_of(mode);
+        if (i == 3) cfg.count = 0;
+        cfg.count_field = cfg.count;
+        cfg.slot_errors = (i % 2 == 1) ? $urandom_range(1, 9) : 0;
+        cfg.stuff_errors = (i % 3 == 0) ? $urandom_range(1, 3) : 0;
+        cfg.bip_field_error = (i == 4);
+        cfg.copy_error = (i % 4 == 1) ? $urandom_range(2) : -1;
+        cfg.hdr_err = (i == 8);
+        if (i == 10)
+          cfg.count_field = count_max_of(mode) + 1 + $urandom_range(200 - count_max_of(mode) - 1);
+        build_block(cfg);
+      end
+      burst = round == 0;
+      align_start();
+      send_blocks(mode);
+    end
+    finish_run("SD blocks");
+    sd_active = 1'b0;
+    line_w = HD_LINE_W;
   endtask
 
   // WATCHDOG
@@ -504,6 +612,8 @@ module tb_msn_rx_egress;
     beat = '0;
     beat_hdr_err = 1'b0;
     cycle = 0;
+    sd_active = 1'b0;
+    line_w = HD_LINE_W;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
@@ -512,6 +622,7 @@ module tb_msn_rx_egress;
     test_full_rate();
     test_overhead_and_bip();
     test_soft_reset();
+    test_sd();
 
     $display("TEST PASSED");
     $finish;

@@ -23,6 +23,13 @@ module tb_msn_rx_latency;
   logic                  word_out;
   logic [ LATENCY_W-1:0] latency;
 
+  // The SD build counts frame positions in samples, 640 to a line word, and sees the same words
+  // with the position taken modulo 640.
+  logic [LINE_POS_W-1:0] frame_pos_sd;
+  logic [ LATENCY_W-1:0] block_stamp_sd;
+  logic [ LATENCY_W-1:0] out_stamp_sd;
+  logic [ LATENCY_W-1:0] latency_sd;
+
   always #1 clk = ~clk;
 
   msn_rx_latency u_dut (
@@ -41,6 +48,24 @@ module tb_msn_rx_latency;
       .o_latency    (latency)
   );
 
+  msn_rx_latency #(
+      .LINE_W(SD_LINE_SAMPLES)
+  ) u_dut_sd (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_srst       (srst),
+      .i_valid      (valid),
+      .i_frame_start(frame_start),
+      .i_frame_pos  (frame_pos_sd),
+      .o_block_stamp(block_stamp_sd),
+      .i_out_first  (out_first),
+      .i_out_stamp  (out_stamp_sd),
+      .i_block_out  (block_out),
+      .i_block_count(block_count),
+      .i_word_out   (word_out),
+      .o_latency    (latency_sd)
+  );
+
   // STIMULUS PLAN
   // Line words arrive with random gaps. Each block gets a frame start at a random bit offset, so
   // its first bit is in the frame start word or in the next one. The tb records the cycle of
@@ -48,6 +73,7 @@ module tb_msn_rx_latency;
   longint cycle = 0;
   longint line_cycle[$];  // cycles in which a line word is taken
   longint first_bit_cycle[BLOCKS];
+  longint first_bit_cycle_sd[BLOCKS];
   int count[BLOCKS];
   longint word_cycle[BLOCKS];  // cycle of the block's first client word, -1 if none
   int frame_start_at[longint];  // aligner cycle to block
@@ -58,8 +84,10 @@ module tb_msn_rx_latency;
   bit word_at[longint];
   int check_at[longint];  // cycle after a first word, to block
   logic [LATENCY_W-1:0] stamp_read[BLOCKS];
+  logic [LATENCY_W-1:0] stamp_read_sd[BLOCKS];
   int checked = 0;
   int straddled = 0;
+  int straddled_sd = 0;
 
   task automatic plan();
     longint t;
@@ -80,6 +108,9 @@ module tb_msn_rx_latency;
       start = line_cycle[b*FRAME_WORDS];
       first_bit_cycle[b] = (pos + HDR_W >= HD_LINE_W) ? line_cycle[b*FRAME_WORDS+1] : start;
       if (pos + HDR_W >= HD_LINE_W) straddled++;
+      first_bit_cycle_sd[b] = ((pos % SD_LINE_SAMPLES) + HDR_W >= SD_LINE_SAMPLES) ?
+          line_cycle[b*FRAME_WORDS+1] : start;
+      if ((pos % SD_LINE_SAMPLES) + HDR_W >= SD_LINE_SAMPLES) straddled_sd++;
       frame_start_at[start+ALIGN_DELAY] = b;
       frame_pos_at[start+ALIGN_DELAY] = pos;
       capture_at[line_cycle[b*FRAME_WORDS+2]+ALIGN_DELAY] = b;
@@ -117,8 +148,10 @@ module tb_msn_rx_latency;
     if (valid) line_index++;
     frame_start = frame_start_at.exists(t);
     frame_pos = frame_start ? LINE_POS_W'(frame_pos_at[t]) : LINE_POS_W'($urandom);
+    frame_pos_sd = LINE_POS_W'(int'(frame_pos) % SD_LINE_SAMPLES);
     out_first = out_first_at.exists(t);
     out_stamp = out_first ? stamp_read[out_first_at[t]] : LATENCY_W'($urandom);
+    out_stamp_sd = out_first ? stamp_read_sd[out_first_at[t]] : LATENCY_W'($urandom);
     block_out = block_out_at.exists(t);
     block_count = block_out_at.exists(t - 1) ? SLOT_W'(count[block_out_at[t-1]]) :
         SLOT_W'($urandom);
@@ -130,6 +163,16 @@ module tb_msn_rx_latency;
       int b;
       b = int'(capture_at[t]);
       stamp_read[b] = block_stamp;
+      stamp_read_sd[b] = block_stamp_sd;
+      if (block_stamp_sd != LATENCY_W'(first_bit_cycle_sd[b] + stamp_offset))
+        $fatal(
+            1,
+            "%0d: SD block %0d stamp %0d, its first sample came in cycle %0d",
+            t,
+            b,
+            block_stamp_sd,
+            first_bit_cycle_sd[b]
+        );
       if (block_stamp != LATENCY_W'(first_bit_cycle[b] + stamp_offset))
         $fatal(
             1,
@@ -151,6 +194,15 @@ module tb_msn_rx_latency;
             b,
             latency,
             word_cycle[b] - first_bit_cycle[b]
+        );
+      if (latency_sd != LATENCY_W'(word_cycle[b] - first_bit_cycle_sd[b]))
+        $fatal(
+            1,
+            "%0d: SD block %0d latency %0d, expected %0d",
+            t,
+            b,
+            latency_sd,
+            word_cycle[b] - first_bit_cycle_sd[b]
         );
       checked++;
     end
@@ -183,8 +235,11 @@ module tb_msn_rx_latency;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     wait (cycle > line_cycle[line_cycle.size()-1] + 4000);
-    $display("blocks %0d, straddled %0d, first words checked %0d", BLOCKS, straddled, checked);
-    if (checked < BLOCKS / 2 || straddled == 0) $fatal(1, "too few cases reached");
+    $display("blocks %0d, straddled %0d (SD %0d), first words checked %0d", BLOCKS, straddled,
+             straddled_sd, checked);
+    if (checked < BLOCKS / 2 || straddled == 0 || straddled_sd == 0) begin
+      $fatal(1, "too few cases reached");
+    end
     $display("TEST PASSED");
     $finish;
   end
