@@ -213,6 +213,212 @@ Note that 14 engines reach the same 13.5 decodes per cycle at L_B = 5. The
 two extra engines buy the fixed wiring and 28 spare cycles per period when
 L_B is 2 or less, for about 1 million generic cells (see the results below).
 
+Block buffers
+-------------
+
+The decoder (``msn_sd_decoder``) keeps three soft block buffers
+(``msn_sd_dec_buffers``). One fills from the deframer while the other two are
+decoded. An entry holds the 3-bit sample and the 5-bit extrinsic value W of a
+bit.
+
+A block is stored as 16 x 16 tiles of 16 x 16 entries, and tile (R, C) is
+placed in bank (R + C) mod 16. A band of 16 rows is tile row R and a band of
+16 columns is tile column C, and either one touches every bank exactly once.
+A bank word is one tile, so every bank reads one word per cycle and the 16
+words of a band reach the engines through a rotation by the band index and,
+for columns, a transpose inside the tile. Engine e always takes line e of the
+band, that is lines e, e + 16, e + 32 and so on. The address of a tile in its
+bank is its tile row, so a row band reads address R in every bank and a
+column band reads address (b - C) mod 16 in bank b.
+
+Each bank has three one-read, one-write RAMs behind ``msn_ram_1r1w``: two for
+the samples (the upper and lower eight rows of the tile) and one for W. A
+fill beat holds eight rows, half a tile row, and writes one sample RAM of
+every bank, so fill needs no write mask. The engines write only W, and only
+the fill writes samples, so each RAM has a single writer.
+
+.. list-table:: Ports of one bank
+   :header-rows: 1
+   :widths: 18 12 14 14 42
+
+   * - RAM
+     - Words x bits
+     - Written by
+     - Read by
+     - Note
+   * - samples, rows 0 to 7
+     - 48 x 384
+     - fill, even beats
+     - issue
+     - 16 tiles per buffer
+   * - samples, rows 8 to 15
+     - 48 x 384
+     - fill, odd beats
+     - issue
+     -
+   * - W
+     - 48 x 1,280
+     - engine write-back
+     - issue
+     - read as 0 in the first half-iteration
+
+The turnaround L_B from engine output to the next read is 2 cycles. An engine
+output is written in its own cycle through the write rotation, the RAM can be
+read in the next cycle, its registered output goes through the read rotation
+into the engine input register, and the engine takes it one cycle later. The
+sample and W reads of a band share the address. W in the RAM is never
+cleared, because the first half-iteration reads it as 0.
+
+Schedule
+--------
+
+The schedule (``msn_sd_dec_schedule``) ticks once per period, 24 cycles after
+each frame start and never less than 112 cycles after the previous tick. At a
+tick the block decoded as the new block becomes the old one, and the block
+that has completed becomes the new one. The six 16-cycle slots alternate
+between the two blocks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 16 16 40
+
+   * - Slot
+     - Phases
+     - Block
+     - Half-iteration
+     - Lines
+   * - 0
+     - 0 to 15
+     - old
+     - 3
+     - rows
+   * - 1
+     - 16 to 31
+     - new
+     - 0
+     - columns
+   * - 2
+     - 32 to 47
+     - old
+     - 4
+     - columns
+   * - 3
+     - 48 to 63
+     - new
+     - 1
+     - rows
+   * - 4
+     - 64 to 79
+     - old
+     - 5
+     - rows, decisions to the output buffer
+   * - 5
+     - 80 to 95
+     - new
+     - 2
+     - columns
+
+Phase p is the p-th cycle after the tick (half-iterations counted from 0 as in
+``msn_sd_engine``). An issue is registered, reads the buffers in phase p + 1,
+enters the engines in phase p + 3 and is written back in phase p + 17. The
+last band of slot 5 is written back in phase 112, and slot 0 of the next
+period reads in its phase 1, so 112 cycles between ticks are enough. Inside a
+period a block's half-iterations are 32 cycles apart, which leaves the 2-cycle
+turnaround with no gap, as worked out under "Engine count". The old block's
+buffer is released after its last read in phase 80, that is 105 cycles after
+the frame start that opened the period, so it is free before the next frame
+start, which is at least 124 cycles after that one.
+
+The buffer roles are a fill buffer, a complete block waiting for its tick, the
+new block and the old block. A first beat takes the lowest free buffer, and a
+block that has no free buffer is not taken (with frames 103 or more cycles
+apart this does not happen). Blocks flagged as overrun keep their slots but
+do not enter the engines.
+
+Output buffer
+-------------
+
+The output unit (``msn_sd_dec_output``) has two slots, each with a decision
+plane and a hard-bit plane of 16 bands of 4,096 bits. The old block claims a
+slot at the start of its last half-iteration. The hard bits of each row band
+are written as the band enters the engines, and the decisions 14 cycles later
+as it leaves them, so the sample buffer is free after phase 80 while the
+output still needs h for the counts.
+
+The check unit (``msn_sd_dec_check``) computes S1, S3 and P of every decided
+row as it is written, and runs the 256 column syndromes by Horner's rule over
+the 16 bands (multiply by alpha^16 or alpha^48 per band, a fixed XOR map).
+Row 255 is left out of the column S1 and S3. The flag is ready in phase 98,
+before the first beat can leave.
+
+The output reads one band word every two beats. The beat data, and the
+corrected ones and zeros of the beat as popcounts of ``h AND NOT D`` and
+``D AND NOT h``, go through three register stages (32-bit groups, eight
+partial sums, total), so a beat leaves 5 cycles after the read starts. An
+overrun block leaves its hard-bit plane and counts nothing.
+
+Latency
+-------
+
+The first beat of block n leaves in cycle max(f(n) + 416, t(n+1) + 105),
+where f(n) is its frame start at the decoder and t(n+1) the tick of the
+period in which it is the old block. The second term is the decode: the last
+band of half-iteration 5 leaves the engines in phase 96 of that period, the
+check flag is stored in phase 99, and the read starts in phase 99 or later.
+With t(n+1) = f(n+2) + 24 it equals f(n+2) + 129.
+
+The first term fixes the latency on a regular line. We chose 416 = 287 + 129,
+so the first term wins while two frames take at most 287 cycles, which
+covers every line from 124 to 143 cycles per frame, the 200 Gb/s pace with the
+jitter of its valid pattern, and the 9 cycles by which an overrun can hold a
+tick back. At 124 cycles per frame the first term has 39 cycles of margin.
+The output slot of block n is reused by block n+2, whose claim comes at least
+four periods after f(n), long after block n has left.
+
+The decoder adds 416 cycles after the frame start. The aligner delay ahead of
+it and the egress after it come on top, and the total must stay within three
+periods of 124 cycles plus 256, that is 628 cycles, which leaves 212 cycles for
+them.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Store
+     - Bits
+     - Instances
+     - Kind
+   * - samples
+     - 589,824
+     - 32 of 48 x 384
+     - ``msn_ram_1r1w``
+   * - extrinsic W
+     - 983,040
+     - 16 of 48 x 1,280
+     - ``msn_ram_1r1w``
+   * - output decisions and hard bits
+     - 262,144
+     - 2 of 32 x 4,096
+     - ``msn_ram_1r1w``
+   * - engine input register
+     - 32,768
+     - 
+     - flops
+   * - column syndromes, output pipeline
+     - about 11,000
+     - 
+     - flops
+
+The soft buffers hold 1.5 Mbit (1,572,864 bits) and the output buffer
+256 kbit. With ``MSN_ASAP7_MACROS`` the wrapper tiles each RAM on
+fakeregfile_128x64 macros: 192 for the samples, 320 for W and 128 for the
+output, 640 in all. The macros are 128 words deep and our RAMs 48 or 32, so
+only 35% of the macro bits are used. A register file of 64 words or a
+banking with deeper words would cut this, and layout has not been tried.
+
 Verification
 ------------
 
@@ -254,3 +460,44 @@ the first cycle after each reset.
      - clean, 150,824 word-level cells
    * - Yosys ``synth -flatten`` of ``msn_sd_engine`` to generic gates
      - 483,275 cells, of which 30,863 are flops
+
+The decoder testbench ``tb_msn_sd_decoder`` sends blocks that
+``dv/model/gen_sd_decoder_vectors.py`` writes with the decoder model
+(``decode_block``) from the soft channel at Eb/N0 of 6.0, 4.5 and 3.5 dB. The
+model decodes every block at 6.0 and 4.5 dB and none at 3.5 dB, and the writer
+stops with an error when either class is missing. A block is sent as 32
+beats at random cycles inside its frame, and the run contains:
+
+* 12 frames 124 cycles apart and 12 at the 200 Gb/s pace (127, 127 and 126
+  cycles);
+* a frame start 110 cycles after the one before, whose block must leave with
+  its hard decisions, uncorrectable and with no corrections;
+* a loss 60 cycles into a frame whose block is cut, and a new lock 720 cycles
+  later;
+* an RX soft reset of 16 cycles under traffic, with a frame start in the first
+  cycle after it;
+* a loss at the end, so the last blocks leave on the flywheel.
+
+Every beat is compared with the model, with its sideband, header error flag and
+stamp. The counts are summed per block, and every block must leave exactly 416
+cycles after its frame start. Blocks whose output would end after the soft
+reset may leave or not, and every other block must leave once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Result
+   * - ``tb_msn_sd_decoder``, seeds 1 to 3
+     - pass, 58 blocks each (21 uncorrectable, one overrun), every latency 416 cycles
+   * - Verilator ``-Wall`` and slang lint of ``msn_sd_decoder`` and its units
+       with ``rtl/msn_fec_sd.f``
+     - clean for every unit. The whole decoder was clean before the last change to the buffer rotations, and slang is clean on it.
+   * - Yosys elaboration (``proc``, ``flatten``, ``check -assert``, no latch)
+       of ``msn_sd_dec_buffers``, ``msn_sd_dec_schedule`` and
+       ``msn_sd_dec_output``
+     - clean
+   * - Yosys elaboration of the whole ``msn_sd_decoder``
+     - not run, because it did not fit in memory beside the other builds
+

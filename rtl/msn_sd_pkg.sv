@@ -270,6 +270,81 @@ package msn_sd_pkg;
     return sd_lrp_merge(sd_lrp_merge(list0, list1), sd_lrp_merge(list2, list3));
   endfunction
 
+  // DECODER
+  // A block is stored as 16 x 16 tiles of 16 x 16 entries, tile (R, C) in bank (R + C) mod 16, so a
+  // band of 16 rows or 16 columns reads one tile from every bank.
+  localparam int SD_ENGINES = 16;
+  localparam int SD_TILE = 16;  // tile side in entries
+  localparam int SD_TILES = SD_N / SD_TILE;  // tiles along a line
+  localparam int SD_BANKS = SD_TILES;
+  localparam int SD_BAND_W = $clog2(SD_TILES);
+  localparam int SD_BEAT_IDX_W = $clog2(SD_BEATS);
+  localparam int SD_BUFFERS = 3;
+  localparam int SD_BUF_W = 2;
+  localparam int SD_BANK_DEPTH = SD_BUFFERS * SD_TILES;
+  localparam int SD_BANK_ADDR_W = $clog2(SD_BANK_DEPTH);
+  localparam int SD_HALF_TILES = SD_TILE / SD_ROWS;  // a beat fills half the rows of a tile band
+  localparam int SD_BAND_BITS = SD_ENGINES * SD_N;
+  localparam int SD_OUT_SLOTS = 2;
+  localparam int SD_OUT_DEPTH = SD_OUT_SLOTS * SD_TILES;
+  localparam int SD_OUT_ADDR_W = $clog2(SD_OUT_DEPTH);
+
+  // Schedule phases, counted from the tick that starts a period
+  localparam int SD_SLOT_CYCLES = SD_N / SD_ENGINES;
+  localparam int SD_HALF_SLOTS = SD_HALF_ITERATIONS;
+  localparam int SD_ISSUE_CYCLES = SD_HALF_SLOTS * SD_SLOT_CYCLES;
+  localparam int SD_FINAL_PHASE = (SD_HALF_SLOTS - 2) * SD_SLOT_CYCLES;  // old block, last half-iteration
+  localparam int SD_FREE_PHASE = SD_FINAL_PHASE + SD_SLOT_CYCLES;  // old block has read its buffer
+  localparam int SD_READ_LATENCY = 2;  // issue register to engine input
+  localparam int SD_MIN_PERIOD = SD_ISSUE_CYCLES + 1 + SD_READ_LATENCY + SD_ENG_LATENCY - 1;
+  localparam int SD_TICK_DELAY = 24;  // frame start to the tick of the block before it
+  localparam int SD_FLYWHEEL_RESET = 127;  // flywheel period before two frame starts were seen
+  localparam int SD_OUT_AGE = 416;  // frame start to the first output beat on a regular line
+  localparam int SD_OUT_READY = 104;  // phase of the old period at the first output beat, at least
+  localparam int SD_OUT_PIPE = 5;  // output start to the first beat
+  localparam int SD_TIMER_W = 11;
+
+  typedef logic [SD_BAND_W-1:0] sd_band_t;
+  typedef logic [SD_BUF_W-1:0] sd_buf_t;
+  typedef logic [SD_BEAT_IDX_W-1:0] sd_beat_idx_t;
+  typedef logic [SD_TIMER_W-1:0] sd_timer_t;
+
+  typedef logic [SD_ROWS-1:0][SD_TILES-1:0][SD_TILE-1:0][SD_SAMPLE_W-1:0] sd_soft_beat_t;
+  typedef logic [SD_ROWS-1:0][SD_TILE-1:0][SD_SAMPLE_W-1:0] sd_half_tile_t;  // [row][column]
+  typedef logic [SD_TILE-1:0][SD_TILE-1:0][SD_SAMPLE_W-1:0] sd_tile_samples_t;
+  typedef logic [SD_TILE-1:0][SD_TILE-1:0][SD_SOFT_W-1:0] sd_tile_soft_t;
+  typedef sd_line_samples_t [SD_ENGINES-1:0] sd_band_samples_t;  // entry e is line e of the band
+  typedef sd_line_soft_t [SD_ENGINES-1:0] sd_band_soft_t;
+  typedef logic [SD_ENGINES-1:0][SD_N-1:0] sd_band_bits_t;
+
+  typedef struct packed {
+    logic     valid;
+    sd_buf_t  buffer;
+    sd_band_t band;
+    sd_half_t half;
+    logic     decode;  // clear for a block passed on undecoded
+  } sd_issue_t;
+
+  typedef struct packed {
+    rx_beat_t             beat;     // sideband of the first beat
+    logic                 hdr_err;
+    logic [LATENCY_W-1:0] stamp;
+    logic                 overrun;
+  } sd_block_info_t;
+
+  function automatic sd_gf_t sd_gf_power(int exponent);
+    sd_gf_t value;
+    value = SD_GF_M'(1);
+    for (int i = 0; i < exponent; i++) value = sd_gf_mul(value, SD_GF_M'(2));
+    return value;
+  endfunction
+
+  function automatic sd_gf_map_t sd_scale_map(sd_gf_t factor);
+    sd_gf_map_t map;
+    for (int i = 0; i < SD_GF_M; i++) map[i] = sd_gf_mul(SD_GF_M'(1) << i, factor);
+    return map;
+  endfunction
+
   // verilator lint_on UNUSEDPARAM
 
 endpackage

@@ -1,0 +1,207 @@
+// Soft block buffers of the SD decoder, read and written a band of 16 lines at a time.
+module msn_sd_dec_buffers
+  import msn_pkg::*;
+  import msn_sd_pkg::*;
+(
+    input logic i_clk,
+
+    // FILL
+    input logic                              i_fill_valid,
+    input sd_buf_t                           i_fill_buffer,
+    input sd_beat_idx_t                      i_fill_beat,
+    input logic         [SD_SOFT_BEAT_W-1:0] i_fill_data,
+
+    // ISSUE
+    input  logic             i_read_valid,
+    input  sd_buf_t          i_read_buffer,
+    input  sd_band_t         i_read_band,
+    input  logic             i_read_rows,
+    input  logic             i_read_first,   // first half-iteration, whose W is read as 0
+    output sd_band_samples_t o_samples,      // SD_READ_LATENCY cycles after the read
+    output sd_band_soft_t    o_ext,
+
+    // WRITE-BACK
+    input logic          i_write_valid,
+    input sd_buf_t       i_write_buffer,
+    input sd_band_t      i_write_band,
+    input logic          i_write_rows,
+    input sd_band_soft_t i_write_ext
+);
+
+  localparam int TILE_SAMPLE_BITS = SD_TILE * SD_TILE * SD_SAMPLE_W;
+  localparam int HALF_SAMPLE_BITS = TILE_SAMPLE_BITS / SD_HALF_TILES;
+  localparam int TILE_SOFT_BITS = SD_TILE * SD_TILE * SD_SOFT_W;
+
+  typedef logic [SD_BANK_ADDR_W-1:0] bank_addr_t;
+
+  function automatic bank_addr_t bank_addr(sd_buf_t buffer, sd_band_t tile_row);
+    return SD_BANK_ADDR_W'(buffer) * SD_BANK_ADDR_W'(SD_TILES) + SD_BANK_ADDR_W'(tile_row);
+  endfunction
+
+  typedef logic [SD_TILES-1:0][SD_TILE-1:0][SD_SAMPLE_W-1:0] sample_segments_t;
+  typedef logic [SD_TILES-1:0][SD_TILE-1:0][SD_SOFT_W-1:0] soft_segments_t;
+
+  // FILL ROTATION
+  // Beat b fills half b mod 2 of tile row R = b / 2, and tile column C of it lands in bank (R + C) mod 16.
+  sd_soft_beat_t                fill_beat;
+  sd_band_t                     fill_tile_row;
+  logic                         fill_half;
+  sd_soft_beat_t                fill_rotated;  // [row][bank]
+  sd_half_tile_t [SD_BANKS-1:0] fill_word;
+
+  assign fill_beat = sd_soft_beat_t'(i_fill_data);
+  assign fill_tile_row = i_fill_beat[SD_BEAT_IDX_W-1:1];
+  assign fill_half = i_fill_beat[0];
+
+  for (genvar k = 0; k < SD_ROWS; k++) begin : g_fill_row
+    msn_sd_dec_rotate #(
+        .WIDTH(SD_TILE * SD_SAMPLE_W)
+    ) u_rotate (
+        .i_data  (fill_beat[k]),
+        .i_amount(-fill_tile_row),
+        .o_data  (fill_rotated[k])
+    );
+
+  end
+
+  always_comb begin
+    for (int b = 0; b < SD_BANKS; b++) begin
+      for (int k = 0; k < SD_ROWS; k++) fill_word[b][k] = fill_rotated[k][b];
+    end
+  end
+
+  // READ ADDRESS
+  // A row band reads tile row R in every bank, and a column band C reads tile row (b - C) mod 16 in bank b.
+  bank_addr_t [SD_BANKS-1:0] read_addr;
+  bank_addr_t [SD_BANKS-1:0] write_addr;
+
+  sd_band_t read_tile_row;
+  sd_band_t write_tile_row;
+
+  always_comb begin
+    for (int b = 0; b < SD_BANKS; b++) begin
+      read_tile_row  = i_read_rows ? i_read_band : sd_band_t'(b) - i_read_band;
+      write_tile_row = i_write_rows ? i_write_band : sd_band_t'(b) - i_write_band;
+      read_addr[b]   = bank_addr(i_read_buffer, read_tile_row);
+      write_addr[b]  = bank_addr(i_write_buffer, write_tile_row);
+    end
+  end
+
+  // WRITE-BACK ROTATION
+  // Bank b takes segment (b - band) mod 16 of every line, transposed for a column band.
+  soft_segments_t [SD_ENGINES-1:0] write_line;
+  sd_tile_soft_t  [  SD_BANKS-1:0] write_word;
+
+  for (genvar e = 0; e < SD_ENGINES; e++) begin : g_write_line
+    msn_sd_dec_rotate #(
+        .WIDTH(SD_TILE * SD_SOFT_W)
+    ) u_rotate (
+        .i_data  (i_write_ext[e]),
+        .i_amount(-i_write_band),
+        .o_data  (write_line[e])
+    );
+  end
+
+  for (genvar b = 0; b < SD_BANKS; b++) begin : g_write_bank
+    always_comb begin
+      for (int r = 0; r < SD_TILE; r++) begin
+        for (int c = 0; c < SD_TILE; c++) begin
+          write_word[b][r][c] = i_write_rows ? write_line[r][b][c] : write_line[c][b][r];
+        end
+      end
+    end
+  end
+
+  // BANKS
+  sd_tile_samples_t [SD_BANKS-1:0] read_samples;
+  sd_tile_soft_t    [SD_BANKS-1:0] read_soft;
+
+  for (genvar b = 0; b < SD_BANKS; b++) begin : g_bank
+    logic [SD_HALF_TILES-1:0][HALF_SAMPLE_BITS-1:0] half_data;
+
+    for (genvar h = 0; h < SD_HALF_TILES; h++) begin : g_half
+      msn_ram_1r1w #(
+          .DEPTH(SD_BANK_DEPTH),
+          .WIDTH(HALF_SAMPLE_BITS)
+      ) u_samples (
+          .i_clk    (i_clk),
+          .i_wr_en  (i_fill_valid && fill_half == 1'(h)),
+          .i_wr_addr(bank_addr(i_fill_buffer, fill_tile_row)),
+          .i_wr_data(fill_word[b]),
+          .i_rd_en  (i_read_valid),
+          .i_rd_addr(read_addr[b]),
+          .o_rd_data(half_data[h])
+      );
+    end
+
+    assign read_samples[b] = sd_tile_samples_t'(half_data);
+
+    msn_ram_1r1w #(
+        .DEPTH(SD_BANK_DEPTH),
+        .WIDTH(TILE_SOFT_BITS)
+    ) u_ext (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_write_valid),
+        .i_wr_addr(write_addr[b]),
+        .i_wr_data(write_word[b]),
+        .i_rd_en  (i_read_valid),
+        .i_rd_addr(read_addr[b]),
+        .o_rd_data(read_soft[b])
+    );
+  end
+
+  // READ ROTATION
+  logic     read_valid_r;
+  sd_band_t read_band_r;
+  logic     read_rows_r;
+  logic     read_first_r;
+
+  always_ff @(posedge i_clk) begin
+    read_valid_r <= i_read_valid;
+    read_band_r  <= i_read_band;
+    read_rows_r  <= i_read_rows;
+    read_first_r <= i_read_first;
+  end
+
+  sample_segments_t [SD_ENGINES-1:0] bank_samples;  // [engine][bank]
+  soft_segments_t   [SD_ENGINES-1:0] bank_soft;
+  sd_band_samples_t                  samples_nxt;
+  sd_band_soft_t                     ext_nxt;
+
+  for (genvar e = 0; e < SD_ENGINES; e++) begin : g_read_line
+    always_comb begin
+      for (int b = 0; b < SD_BANKS; b++) begin
+        for (int i = 0; i < SD_TILE; i++) begin
+          bank_samples[e][b][i] = read_rows_r ? read_samples[b][e][i] : read_samples[b][i][e];
+          bank_soft[e][b][i] = read_rows_r ? read_soft[b][e][i] : read_soft[b][i][e];
+          if (read_first_r) bank_soft[e][b][i] = '0;
+        end
+      end
+    end
+
+    msn_sd_dec_rotate #(
+        .WIDTH(SD_TILE * SD_SAMPLE_W)
+    ) u_rotate_samples (
+        .i_data  (bank_samples[e]),
+        .i_amount(read_band_r),
+        .o_data  (samples_nxt[e])
+    );
+
+    msn_sd_dec_rotate #(
+        .WIDTH(SD_TILE * SD_SOFT_W)
+    ) u_rotate_ext (
+        .i_data  (bank_soft[e]),
+        .i_amount(read_band_r),
+        .o_data  (ext_nxt[e])
+    );
+  end
+
+  // The data registers load only with a read, so an idle engine sees no toggling inputs.
+  always_ff @(posedge i_clk) begin
+    if (read_valid_r) begin
+      o_samples <= samples_nxt;
+      o_ext     <= ext_nxt;
+    end
+  end
+
+endmodule

@@ -1,0 +1,199 @@
+// SD decoder: soft block buffers, 16 Chase-Pyndiah engines, two-block schedule and output buffer.
+module msn_sd_decoder
+  import msn_pkg::*;
+  import msn_sd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_srst,
+
+    // ALIGNER
+    input logic i_frame_start,
+    input logic i_sync,
+    input logic i_loss,
+
+    // RECEIVED BLOCKS
+    input logic                          i_beat_valid,
+    input logic     [SD_SOFT_BEAT_W-1:0] i_beat_data,     // sample k at [3k+2:3k] = {h, q}
+    input rx_beat_t                      i_beat,
+    input logic                          i_beat_hdr_err,
+    input logic     [     LATENCY_W-1:0] i_beat_stamp,
+
+    // DECODED BLOCKS
+    output logic                     o_beat_valid,
+    output logic     [   BEAT_W-1:0] o_beat_data,
+    output rx_beat_t                 o_beat,
+    output logic                     o_beat_hdr_err,
+    output logic     [LATENCY_W-1:0] o_beat_stamp,
+
+    // COUNTER EVENTS
+    output logic [CNT_ADD_W-1:0] o_corr_ones,
+    output logic [CNT_ADD_W-1:0] o_corr_zeros,
+    output logic                 o_uncorrectable,
+    output logic                 o_overrun,
+    output logic                 o_lof_frame
+);
+
+  localparam int LAST_HALF = SD_HALF_ITERATIONS - 1;
+  localparam int WRITE_STAGE = SD_READ_LATENCY + SD_ENG_LATENCY;
+
+  logic store_rst_n;
+
+  assign store_rst_n = i_rst_n && !i_srst;
+
+  // SCHEDULE
+  logic           fill_valid;
+  sd_buf_t        fill_buffer;
+  sd_beat_idx_t   fill_beat;
+  sd_issue_t      issue;
+  logic           claim_valid;
+  sd_block_info_t claim_info;
+  sd_timer_t      claim_age;
+
+  msn_sd_dec_schedule u_schedule (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_srst        (i_srst),
+      .i_frame_start (i_frame_start),
+      .i_sync        (i_sync),
+      .i_loss        (i_loss),
+      .i_beat_valid  (i_beat_valid),
+      .i_beat        (i_beat),
+      .i_beat_hdr_err(i_beat_hdr_err),
+      .i_beat_stamp  (i_beat_stamp),
+      .o_fill_valid  (fill_valid),
+      .o_fill_buffer (fill_buffer),
+      .o_fill_beat   (fill_beat),
+      .o_issue       (issue),
+      .o_claim_valid (claim_valid),
+      .o_claim_info  (claim_info),
+      .o_claim_age   (claim_age),
+      .o_overrun     (o_overrun),
+      .o_lof_frame   (o_lof_frame)
+  );
+
+  // ISSUE PIPELINE
+  // Stage k holds the issue k cycles after its buffer read, so the engines take stage 2 and
+  // return stage 16.
+  sd_issue_t [WRITE_STAGE:1] issue_r;
+
+  always_ff @(posedge i_clk) begin
+    issue_r[1] <= issue;
+    for (int k = 2; k <= WRITE_STAGE; k++) issue_r[k] <= issue_r[k-1];
+    if (!store_rst_n) begin
+      for (int k = 1; k <= WRITE_STAGE; k++) issue_r[k].valid <= 1'b0;
+    end
+  end
+
+  // The engines and the hard bits need no buffer number.
+  // verilator lint_off UNUSEDSIGNAL
+  sd_issue_t engine_in;
+  // verilator lint_on UNUSEDSIGNAL
+  sd_issue_t engine_out;
+  logic      write_back;
+  logic      decided;
+
+  assign engine_in = issue_r[SD_READ_LATENCY];
+  assign engine_out = issue_r[WRITE_STAGE];
+  assign write_back = engine_out.valid && engine_out.decode && engine_out.half != sd_half_t'(LAST_HALF);
+  assign decided    = engine_out.valid && engine_out.decode && engine_out.half == sd_half_t'(LAST_HALF);
+
+  // SOFT BUFFERS
+  sd_band_samples_t samples;
+  sd_band_soft_t    ext_in;
+  sd_band_soft_t    ext_out;
+
+  msn_sd_dec_buffers u_buffers (
+      .i_clk         (i_clk),
+      .i_fill_valid  (fill_valid),
+      .i_fill_buffer (fill_buffer),
+      .i_fill_beat   (fill_beat),
+      .i_fill_data   (i_beat_data),
+      .i_read_valid  (issue.valid),
+      .i_read_buffer (issue.buffer),
+      .i_read_band   (issue.band),
+      .i_read_rows   (issue.half[0]),
+      .i_read_first  (issue.half == '0),
+      .o_samples     (samples),
+      .o_ext         (ext_in),
+      .i_write_valid (write_back),
+      .i_write_buffer(engine_out.buffer),
+      .i_write_band  (engine_out.band),
+      .i_write_rows  (engine_out.half[0]),
+      .i_write_ext   (ext_out)
+  );
+
+  // ENGINES
+  sd_band_bits_t                  decision;
+  logic          [SD_ENGINES-1:0] engine_valid;
+
+  for (genvar e = 0; e < SD_ENGINES; e++) begin : g_engine
+    msn_sd_engine u_engine (
+        .i_clk     (i_clk),
+        .i_rst_n   (store_rst_n),
+        .i_valid   (engine_in.valid && engine_in.decode),
+        .i_half    (engine_in.half),
+        .i_samples (samples[e]),
+        .i_ext     (ext_in[e]),
+        .o_valid   (engine_valid[e]),
+        .o_ext     (ext_out[e]),
+        .o_decision(decision[e])
+    );
+  end
+
+  // OUTPUT
+  sd_band_bits_t hard;
+  logic          hard_valid;
+
+  always_comb begin
+    for (int e = 0; e < SD_ENGINES; e++) begin
+      for (int p = 0; p < SD_N; p++) begin
+        hard[e][p] = samples[e][p][SD_SAMPLE_W-1];
+      end
+    end
+  end
+
+  assign hard_valid = engine_in.valid && engine_in.half == sd_half_t'(LAST_HALF);
+
+  msn_sd_dec_output u_output (
+      .i_clk           (i_clk),
+      .i_rst_n         (store_rst_n),
+      .i_claim_valid   (claim_valid),
+      .i_claim_info    (claim_info),
+      .i_claim_age     (claim_age),
+      .i_hard_valid    (hard_valid),
+      .i_hard_band     (engine_in.band),
+      .i_hard          (hard),
+      .i_decision_valid(decided),
+      .i_decision_band (engine_out.band),
+      .i_decision      (decision),
+      .o_beat_valid    (o_beat_valid),
+      .o_beat_data     (o_beat_data),
+      .o_beat          (o_beat),
+      .o_beat_hdr_err  (o_beat_hdr_err),
+      .o_beat_stamp    (o_beat_stamp),
+      .o_corr_ones     (o_corr_ones),
+      .o_corr_zeros    (o_corr_zeros)
+  );
+
+  assign o_uncorrectable = o_beat_valid && o_beat.last && o_beat.uncorrectable;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_engines_in_step :
+  assert property (@(posedge i_clk) disable iff (!store_rst_n)
+                   engine_valid == {SD_ENGINES{engine_out.valid && engine_out.decode}})
+  else $error("engine output out of step with the issue pipeline");
+
+  a_fill_not_read :
+  assert property (@(posedge i_clk) disable iff (!store_rst_n)
+                   fill_valid && issue.valid |-> fill_buffer != issue.buffer)
+  else $error("buffer %0d filled while it is decoded", fill_buffer);
+
+  a_fill_not_written :
+  assert property (@(posedge i_clk) disable iff (!store_rst_n)
+                   fill_valid && write_back |-> fill_buffer != engine_out.buffer)
+  else $error("buffer %0d filled while the engines write it", fill_buffer);
+`endif
+
+endmodule
