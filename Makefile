@@ -12,12 +12,16 @@ LINT_UNITS :=
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS)
 
 SD_F := rtl/msn_fec_sd.f
-# Units of the SD build, ahead of its top level
+SD_TOP := msn_fec_sd
+# SD units checked on their own in CI. The decoder and the SD top are checked by the -sd targets,
+# outside CI: with 16 Chase-Pyndiah engines a Verilator build gives about 350 MB of C++ and takes
+# 40 minutes or more, and the Verilator lint 20 minutes or more.
 SD_UNITS := msn_sd_encoder msn_sd_engine
 SD_UNIT_TESTS := tb_msn_sd_encoder tb_msn_sd_engine
-UNIT_TESTS := $(filter-out $(SD_UNIT_TESTS),$(basename $(notdir $(wildcard dv/tb/unit/tb_*.sv))))
+SD_ONLY_TESTS := tb_msn_sd_decoder
+UNIT_TESTS := $(filter-out $(SD_UNIT_TESTS) $(SD_ONLY_TESTS),$(basename $(notdir $(wildcard dv/tb/unit/tb_*.sv))))
 
-.PHONY: all lint elab test unit top test64 regs-header longrun model mutants mutants-draw synth pnr clean
+.PHONY: all lint elab test unit top test64 lint-sd elab-sd test-sd top-sd regs-header longrun model mutants mutants-draw synth pnr clean
 
 all: lint test elab
 
@@ -33,6 +37,10 @@ lint:
 	  verilator --lint-only -Wall rtl/msn_lint.vlt -f $(SD_F) --top-module $$unit || exit 1; \
 	  slang -q -f $(SD_F) --top $$unit || exit 1; \
 	done
+	slang -q -f $(SD_F) --top $(SD_TOP)
+
+lint-sd:
+	verilator --lint-only -Wall rtl/msn_lint.vlt -f $(SD_F) --top-module $(SD_TOP)
 
 # ELABORATION CHECKS
 # The HD top elaborates with 16 engines, which takes 10 GB and 5 minutes. With 64 it passed 9 GB before
@@ -50,8 +58,17 @@ elab:
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" || exit 1; \
 	done
 
+elab-sd:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/sd.log -p "read_slang -D SYNTHESIS -f $(SD_F) --top $(SD_TOP); \
+	  hierarchy -check -top $(SD_TOP); proc; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+
 # TESTS
 test: model unit top regs-header
+
+# SD decoder and SD top level, outside CI (see SD_UNITS)
+test-sd: $(BUILD)/unit/tb_msn_sd_decoder/run.ok top-sd
 
 model:
 	$(PYTHON) -m pytest -q dv/model
@@ -80,6 +97,19 @@ $(BUILD)/unit/tb_msn_sd_engine/run.ok: dv/tb/unit/tb_msn_sd_engine.sv $(wildcard
 	$(BUILD)/unit/tb_msn_sd_engine/Vtb_msn_sd_engine +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
 	  +vectors=$(BUILD)/unit/tb_msn_sd_engine/vectors | tee $(BUILD)/unit/tb_msn_sd_engine/run.log
 	grep -q "^TEST PASSED" $(BUILD)/unit/tb_msn_sd_engine/run.log
+	touch $@
+
+# The SD decoder reads blocks that the decoder model has decoded. Its 16 engines give about 350 MB of
+# C++, which takes hours at the default -Os, so it is compiled at -O0. The run takes about 7 minutes.
+$(BUILD)/unit/tb_msn_sd_decoder/run.ok: dv/tb/unit/tb_msn_sd_decoder.sv $(wildcard rtl/*.sv rtl/*/*.sv) \
+    $(SD_F) dv/model/gen_sd_decoder_vectors.py dv/model/msn_sd_decoder_model.py dv/model/msn_sd_channel.py
+	mkdir -p $(BUILD)/unit/tb_msn_sd_decoder
+	$(PYTHON) dv/model/gen_sd_decoder_vectors.py --out $(BUILD)/unit/tb_msn_sd_decoder/vectors
+	$(VERILATOR_SIM) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -f $(SD_F) $< --top-module tb_msn_sd_decoder \
+	  -Mdir $(BUILD)/unit/tb_msn_sd_decoder > $(BUILD)/unit/tb_msn_sd_decoder/build.log
+	$(BUILD)/unit/tb_msn_sd_decoder/Vtb_msn_sd_decoder +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
+	  +vectors=$(BUILD)/unit/tb_msn_sd_decoder/vectors | tee $(BUILD)/unit/tb_msn_sd_decoder/run.log
+	grep -q "^TEST PASSED" $(BUILD)/unit/tb_msn_sd_decoder/run.log
 	touch $@
 
 $(BUILD)/unit/%/run.ok: dv/tb/unit/%.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F)
@@ -113,6 +143,17 @@ $(BUILD)/top/Vtb_msn_fec_hd: $(TB_SOURCES)
 $(BUILD)/top64/Vtb_msn_fec_hd: $(TB_SOURCES)
 	mkdir -p $(BUILD)/top64
 	$(VERILATOR_SIM) -f $(HD_F) -f dv/tb/tb.f --top-module tb_msn_fec_hd -GENGINES=64 -Mdir $(BUILD)/top64 > $(BUILD)/top64/build.log
+
+# SD TOP LEVEL
+SD_TB_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh) $(SD_F) dv/tb/tb_sd.f
+
+top-sd: $(BUILD)/top_sd/Vtb_msn_fec_sd
+	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top_sd --jobs $(JOBS) dv/tests/tests_sd.txt
+
+$(BUILD)/top_sd/Vtb_msn_fec_sd: $(SD_TB_SOURCES)
+	mkdir -p $(BUILD)/top_sd
+	$(VERILATOR_SIM) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -f $(SD_F) -f dv/tb/tb_sd.f --top-module tb_msn_fec_sd \
+	  -Mdir $(BUILD)/top_sd > $(BUILD)/top_sd/build.log
 
 # REGISTER HEADER
 regs-header:

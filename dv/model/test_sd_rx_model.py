@@ -1,0 +1,231 @@
+import os
+
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+import numpy as np
+import pytest
+
+import check_sd
+import msn_model as mm
+import msn_sd_channel as ch
+import msn_sd_rx_model as rm
+
+PACE = (285, 352)  # line words per cycle at 200 Gb/s of client payload
+FAST_PACE = (1, 1)
+CLEAN_DB = 5.0
+BEYOND_DB = 3.0
+
+
+def sent_frames(count: int, seed: int, payload=(55, 54, 0, 55, 30, 55, 55, 55, 55, 55, 55, 55)):
+    tx = mm.Transmitter()
+    frames, first = [], 0
+    for n in range(count):
+        words = payload[n % len(payload)]
+        frames.append(tx.frame(mm.SD_MODE, words, mm.client_words(first, words, seed),
+                               user=0x1234_0000 + n))
+        first += words
+    return frames
+
+
+def sent_words(frames) -> np.ndarray:
+    return np.concatenate([f.words for f in frames if len(f.words)])
+
+
+def line(frames, seed, *, ebn0_db=None, offset=0, rotation=0, pace=PACE):
+    rng = np.random.default_rng(seed)
+    words = rm.build_line(frames, rng, ebn0_db=ebn0_db, offset=offset, rotation=rotation)
+    return words, rm.paced_cycles(len(words), *pace)
+
+
+# SAMPLE LAYOUT
+def test_samples_of_a_line_word():
+    samples = np.arange(rm.WORD_SAMPLES, dtype=np.uint8) & 7
+    word = ch.samples_to_line_bits(samples)
+    assert word.size == rm.WORD_BITS
+    assert int(word[3 * 5 + 2]) == 1 and int(word[3 * 5]) == 1  # sample 5 is 3'b101
+    assert np.array_equal(rm.line_samples(word[None, :]), samples)
+
+
+def test_paced_cycles_keep_the_frame_spacing():
+    cycles = rm.paced_cycles(2000, 51, 62)
+    frame_words = rm.FRAME_SAMPLES / rm.WORD_SAMPLES
+    starts = [cycles[int(k * frame_words)] for k in range(15)]
+    assert min(np.diff(starts)) == rm.MIN_FRAME_CYCLES
+    cycles = rm.paced_cycles(2000, *PACE)
+    assert abs((cycles[1026] - cycles[0]) / 10 - 126.72) < 0.5
+
+
+# ROUND TRIP WITH THE ENCODER MODEL
+@pytest.mark.parametrize("offset,rotation", [(0, 0), (200, 180), (639, 0), (100, 180)])
+def test_clean_round_trip(offset, rotation):
+    frames = sent_frames(6, seed=1)
+    words, cycles = line(frames, 2, offset=offset, rotation=rotation)
+    res = rm.receive(words, cycles)
+    delivered = res.delivered()
+    assert res.events[0][:2] == ("hunt", offset) and res.events[0][2] == rotation
+    # the presync word is frame 1, which is delivered unless its alignment word straddles
+    straddle = (offset + rm.FRAME_SAMPLES) % rm.WORD_SAMPLES + mm.ALIGN_W > rm.WORD_SAMPLES
+    assert straddle == (offset == 200)
+    first = 2 if straddle else 1
+    assert [f.fields.mfi for f in delivered] == list(range(first, first + len(delivered)))
+    assert all(f.rotation == rotation and not f.uncorrectable for f in delivered)
+    expected = np.concatenate([frames[f.fields.mfi].words for f in delivered if f.count])
+    assert np.array_equal(rm.expected_words(delivered)[0], expected)
+    assert [f.overhead.user for f in delivered] == [0x1234_0000 + f.fields.mfi for f in delivered]
+    c = res.counters
+    assert (c["corr_ones"], c["corr_zeros"], c["uncorr"], c["hdr_err"], c["lom"], c["lof"],
+            c["bip_err"], c["sd_overrun"]) == (0, 0, 0, 0, 0, 0, 0, 0)
+    assert c["rx_frames"] == len(delivered) and c["rx_words"] == len(expected)
+
+
+def test_noisy_round_trip_counts_every_correction():
+    frames = sent_frames(5, seed=3)
+    words, cycles = line(frames, 4, ebn0_db=CLEAN_DB, offset=10)
+    res = rm.receive(words, cycles)
+    delivered = res.delivered()
+    assert len(delivered) == 3
+    received = rm.line_samples(words)
+    ones = zeros = 0
+    for f in delivered:
+        sent = frames[f.fields.mfi]
+        assert np.array_equal(f.bits, sent.block)
+        hard = ch.hard_bits(received[f.position + mm.HDR_W:f.position + rm.FRAME_SAMPLES])
+        hard = hard.reshape(mm.SD_N, mm.SD_N)
+        ones += int(np.count_nonzero((hard == 1) & (sent.block == 0)))
+        zeros += int(np.count_nonzero((hard == 0) & (sent.block == 1)))
+    assert ones > 0 and zeros > 0
+    assert (res.counters["corr_ones"], res.counters["corr_zeros"]) == (ones, zeros)
+    assert res.counters["uncorr"] == 0 and res.counters["bip_err"] == 0
+
+
+def test_beyond_correction_marks_blocks_and_counts_bip():
+    frames = sent_frames(4, seed=5)
+    words, cycles = line(frames, 6, ebn0_db=BEYOND_DB, offset=0)
+    res = rm.receive(words, cycles)
+    delivered = res.delivered()
+    assert delivered and all(f.uncorrectable for f in delivered)
+    assert res.counters["uncorr"] == len(delivered)
+    users = rm.expected_words(delivered)[1]
+    assert users.all()
+
+
+def test_fast_frames_are_overruns_passed_on_undecoded():
+    frames = sent_frames(6, seed=7)
+    words, _ = line(frames, 8, ebn0_db=CLEAN_DB)
+    # words up to frame 3 arrive at full rate, then at the 200 Gb/s pace
+    fast = int(3.5 * rm.FRAME_SAMPLES / rm.WORD_SAMPLES)
+    cycles = np.concatenate([np.arange(fast), fast + 50 + rm.paced_cycles(len(words) - fast,
+                                                                          *PACE)])
+    res = rm.receive(words, cycles)
+    overrun = [f for f in res.frames if f.overrun]
+    assert [f.fields.mfi for f in overrun] == [2, 3]
+    for f in overrun:
+        assert f.uncorrectable and f.corrected_ones == 0 and f.corrected_zeros == 0
+        assert np.array_equal(f.bits, ch.hard_bits(rm.line_samples(words)[
+            f.position + mm.HDR_W:f.position + rm.FRAME_SAMPLES]).reshape(mm.SD_N, mm.SD_N))
+    assert res.counters["sd_overrun"] == 2
+    assert not any(f.uncorrectable for f in res.delivered() if not f.overrun)
+
+
+def test_slip_loses_frame_after_five_bad_words_and_relocks():
+    frames = sent_frames(16, seed=9)
+    words, cycles = line(frames, 10)
+    samples = rm.line_samples(words)
+    cut = int(3.3 * rm.FRAME_SAMPLES)
+    samples = np.concatenate([samples[:cut], samples[cut + 3:]])
+    usable = len(samples) // rm.WORD_SAMPLES * rm.WORD_SAMPLES
+    res = rm.SdReceiver().run(samples[:usable], cycles[:usable // rm.WORD_SAMPLES])
+    assert res.counters["lof"] == 1
+    loss = next(e for e in res.events if e[0] == "loss")
+    assert loss[1] == 8 * rm.FRAME_SAMPLES  # frames 4 to 8 have bad words, 8 is the fifth
+    runs = {f.run for f in res.delivered()}
+    assert runs == {0, 1}
+    assert res.counters["lof_frames"] is None
+    # blocks received after the slip and before the loss are decoded where the frame was
+    flywheel = [f for f in res.delivered() if f.run == 0 and f.position > cut]
+    assert len(flywheel) == 4 and all(f.uncorrectable for f in flywheel)
+
+
+def test_index_jump_counts_twice():
+    tx = mm.Transmitter()
+    frames = [tx.frame(mm.SD_MODE) for _ in range(4)]
+    tx.mfi = 40
+    frames += [tx.frame(mm.SD_MODE) for _ in range(3)]
+    words, cycles = line(frames, 11)
+    res = rm.receive(words, cycles)
+    assert res.counters["lom"] == 2
+    assert [f.fields.mfi for f in res.delivered()] == [1, 2, 3, 4, 41]
+
+
+# CHECKER
+def write_dump(folder, words, cycles, res, *, blocks=None, corrupt=False, latency_reads=None):
+    """Client words a fixed time after each frame start and, unless given, one LATENCY read of
+    the last block at the end."""
+    delivered = res.delivered()
+    blocks = len(delivered) if blocks is None else blocks
+    latency = 500
+    if latency_reads is None:
+        last = [f for f in delivered[:blocks] if f.count][-1]
+        latency_reads = [(int(cycles[-1]) + 1000, last.cycle + latency - last.block_cycle)]
+    with open(folder / check_sd.LINE_FILE, "w") as fh:
+        for cycle, hexword in zip(cycles, mm.bits_to_hex(words)):
+            fh.write(f"{cycle} {hexword}\n")
+    client_words, users, owners = rm.expected_words(delivered[:blocks])
+    with open(folder / check_sd.CLIENT_FILE, "w") as fh:
+        for n, hexword in enumerate(mm.bits_to_hex(client_words) if len(client_words) else []):
+            f = delivered[owners[n][0]]
+            if corrupt and n == 7:
+                hexword = hexword[:-1] + ("0" if hexword[-1] != "0" else "1")
+            fh.write(f"{f.cycle + latency + owners[n][1]} {hexword} {users[n]}\n")
+    counters = res.prefix_counters(blocks)
+    with open(folder / check_sd.END_FILE, "w") as fh:
+        fh.write("test=unit\nseed=1\nreleases=1\nrx_active=24583\n")
+        fh.write(f"snapshot_cycle={int(cycles[-1]) + 2000}\n")
+        for name, value in counters.items():
+            fh.write(f"cnt_{name}={value}\n")
+    with open(folder / check_sd.LATENCY_FILE, "w") as fh:
+        for cycle, value in latency_reads:
+            fh.write(f"{cycle} {value}\n")
+
+
+def test_checker_passes_a_matching_dump_and_reports_a_bad_word(tmp_path, capsys):
+    frames = sent_frames(8, seed=12)
+    words, cycles = line(frames, 13, ebn0_db=CLEAN_DB, offset=300)
+    res = rm.receive(words, cycles)
+    write_dump(tmp_path, words, cycles, res)
+    assert check_sd.main([str(tmp_path), "--latency"]) == 0
+    write_dump(tmp_path, words, cycles, res, blocks=len(res.delivered()) - 1)
+    assert check_sd.main([str(tmp_path), "--latency"]) == 0
+    write_dump(tmp_path, words, cycles, res, corrupt=True)
+    assert check_sd.main([str(tmp_path)]) == 1
+    out = capsys.readouterr().out
+    assert "first mismatch: (seed 1, frame mfi" in out and "client word 7" in out
+
+
+def test_checker_rejects_too_few_blocks_and_a_wrong_latency(tmp_path):
+    frames = sent_frames(8, seed=14)
+    words, cycles = line(frames, 15)
+    res = rm.receive(words, cycles)
+    write_dump(tmp_path, words, cycles, res, blocks=2)
+    assert check_sd.main([str(tmp_path)]) == 1
+    write_dump(tmp_path, words, cycles, res)
+    assert check_sd.main([str(tmp_path), "--latency"]) == 0
+    assert check_sd.main([str(tmp_path), "--latency", "--latency-limit", "400"]) == 1
+    write_dump(tmp_path, words, cycles, res, latency_reads=[(int(cycles[-1]) + 1000, 1)])
+    assert check_sd.main([str(tmp_path), "--latency"]) == 1
+
+
+def test_checker_takes_either_output_before_the_first_decoded_header(tmp_path):
+    frames = sent_frames(8, seed=16)
+    frames[1].bits[64:68] ^= 1  # four errors, the header of the lock frame does not decode
+    words, cycles = line(frames, 17)
+    res = rm.receive(words, cycles)
+    assert [f.status for f in res.frames[:2]] == ["uncertain", "delivered"]
+    assert res.counters["hdr_err"] == 1
+    write_dump(tmp_path, words, cycles, res)
+    assert check_sd.main([str(tmp_path), "--latency"]) == 0
+    both = rm.receive(words, cycles, unknown_mode_output=True)
+    assert both.delivered()[0].fields is None and both.delivered()[0].count == 54
+    write_dump(tmp_path, words, cycles, both)
+    assert check_sd.main([str(tmp_path), "--latency"]) == 0

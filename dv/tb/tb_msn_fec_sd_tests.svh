@@ -1,0 +1,353 @@
+// TEST: SD_REGS_RESET
+// Reset values of the SD build, an HD mode rejected at the commit, the SD overhead carried in a
+// loopback, and an i_rst_n in mid-traffic with an access in the first cycle after it.
+task automatic check_reset_values();
+  reg_expect(REG_ID, ID_SD);
+  reg_expect(REG_CTRL, 32'h0);
+  reg_expect(REG_STATUS, 32'(MODE_RESET_SD) << STATUS_TX_MODE_LSB, ~STATUS_RX_MODE_MASK);
+  reg_expect(REG_IRQ_STATUS, 32'h0);
+  reg_expect(REG_IRQ_ENABLE, 32'h0);
+  reg_expect(REG_TX_CFG, TX_CFG_RESET_SD);
+  reg_expect(REG_TX_OH_USER, 32'h0);
+  reg_expect(REG_TX_COMMIT, 32'h0);
+  reg_expect(REG_TX_ACTIVE, TX_CFG_RESET_SD);
+  reg_expect(REG_RX_CFG, RX_CFG_RESET);
+  reg_expect(REG_RX_PASSES, RX_PASSES_RESET);
+  reg_expect(REG_RX_COMMIT, 32'h0);
+  reg_expect(REG_RX_ACTIVE, RX_CFG_RESET);
+  reg_expect(REG_RX_PASSES_ACTIVE, RX_PASSES_RESET);
+  reg_expect(REG_RX_OH_USER, 32'h0);
+  reg_expect(REG_RX_OH_STATUS, 32'h0);
+  reg_expect(REG_LATENCY, 32'h0);
+  reg_expect(REG_CNT_SNAPSHOT, 32'h0);
+  for (int i = 0; i < 2 * CNT_NUM; i++) reg_expect(REG_CNT_BASE + 12'(4 * i), 32'h0);
+endtask
+
+task automatic test_regs_reset();
+  localparam logic [31:0] USER = 32'hCAFE_5D01;
+  logic [11:0] unmapped[$] = '{
+      12'h001,
+      12'h014,
+      12'h04C,
+      12'h054,
+      12'h064,
+      12'h0FC,
+      12'h180,
+      12'hFFC
+  };
+  logic [31:0] irq;
+  logic [31:0] status;
+
+  check_reset_values();
+  foreach (unmapped[i]) reg_expect_unmapped(unmapped[i]);
+
+  // an HD mode is rejected and nothing is pending
+  reg_write(REG_TX_CFG, 32'(MODE_RESET));
+  reg_write(REG_TX_COMMIT, 32'h1);
+  wait_cycles(2);
+  reg_read(REG_IRQ_STATUS, irq);
+  if (!irq[IRQ_TX_CFG_REJECTED] || irq[IRQ_TX_CFG_APPLIED])
+    $fatal(1, "IRQ_STATUS 0x%08h after committing HD mode 0x%02h", irq, MODE_RESET);
+  reg_expect(REG_TX_CFG, 32'(MODE_RESET));
+  reg_expect(REG_TX_COMMIT, 32'h0);
+  reg_expect(REG_TX_ACTIVE, TX_CFG_RESET_SD);
+  reg_expect(REG_STATUS, 32'h0, 32'h1 << STATUS_TX_COMMIT_PENDING);
+  reg_write(REG_IRQ_STATUS, IRQ_MASK);
+  reg_expect(REG_IRQ_STATUS, 32'h0);
+
+  // the SD mode with a user word applies at a frame boundary and comes back in the overhead
+  reg_write(REG_TX_CFG, TX_CFG_RESET_SD);
+  reg_write(REG_TX_OH_USER, USER);
+  reg_write(REG_TX_COMMIT, 32'h1);
+  loopback_start();
+  run_frames(3.0);
+  reg_read(REG_IRQ_STATUS, irq);
+  if (!irq[IRQ_TX_CFG_APPLIED] || irq[IRQ_TX_CFG_REJECTED] || !irq[IRQ_SYNC] || irq[IRQ_LOF])
+    $fatal(1, "IRQ_STATUS 0x%08h in an SD loopback", irq);
+  reg_read(REG_STATUS, status);
+  if (status[STATUS_TX_MODE_LSB+:6] != 6'(MODE_RESET_SD) ||
+      status[STATUS_RX_MODE_LSB+:6] != 6'(MODE_RESET_SD) || !status[STATUS_RX_MODE_VALID])
+    $fatal(1, "STATUS 0x%08h in an SD loopback", status);
+  reg_expect(REG_TX_ACTIVE, TX_CFG_RESET_SD);
+  reg_expect(REG_RX_OH_USER, USER);
+  reg_expect(REG_RX_OH_STATUS, 32'(MODE_RESET_SD) << 10, 32'h3F << 10);
+
+  // reset in mid-traffic, then the same reset values
+  while (!o_rx_tvalid) @(posedge i_clk);
+  client.enable = 1'b0;
+  sink.check    = SINK_NONE;
+  apply_reset(RESET_CYCLES);
+  check_reset_values();
+  result("unmapped_addresses", $sformatf("%0d", unmapped.size()));
+endtask
+
+// TEST: SD_LOOPBACK
+// The client runs at 200 Gb/s over the paced line for +frames frame periods, through the
+// channel of +ebn0 (noiseless without it). The transmit side must take every word at once and
+// never underrun. The receive output and counters are checked against the model afterwards.
+task automatic test_loopback();
+  longint          start_edge;
+  longint          first_index;
+  longint          last_index;
+  longint          first_edge;
+  longint          last_edge;
+  longint          cycles;
+  longint unsigned overruns;
+  longint unsigned lof;
+  longint unsigned value;
+  real             sent_rate;
+  real             received_rate;
+  longint          arrival;
+  longint          transit;
+  longint          transit_max;
+  longint          accept_cycles [$];
+
+  loopback_start();
+  start_edge  = now();
+  first_index = client.accepted;
+  run_frames(real'(frames));
+  cycles = now() - start_edge;
+  last_index = client.accepted - 1;
+  sent_rate   = real'(last_index - first_index + 1) * real'(CLIENT_W) * CLOCK_HZ / real'(cycles) /
+      1.0e9;
+  loopback_finish();
+
+  // Every word taken in the window must arrive within two frames (ingress FIFO and line) and
+  // TRANSIT_MARGIN cycles (latency limit and egress spread). Arrivals are known by the index
+  // in the word, so this needs the words compared.
+  transit_max   = 0;
+  accept_cycles = client.accept_cycle;
+  if (sink.check != SINK_NONE) begin
+    for (int index = int'(first_index); index <= int'(last_index); index++) begin
+      arrival = sink.arrival_edge(longint'(index));
+      if (arrival < 0) $fatal(1, "client word %0d never arrived", index);
+      transit = arrival - accept_cycles[index];
+      if (transit > transit_max) transit_max = transit;
+    end
+  end
+  first_edge    = sink.arrival_edge(first_index);
+  last_edge     = sink.arrival_edge(last_index);
+  received_rate = 0.0;
+  if (sink.check != SINK_NONE && last_edge > first_edge)
+    received_rate = real'(last_index - first_index) * real'(CLIENT_W) * CLOCK_HZ /
+        real'(last_edge - first_edge) / 1.0e9;
+  if (transit_max > frames_to_cycles(2.0) + longint'(TRANSIT_MARGIN))
+    $fatal(1, "a client word took %0d cycles from o_tx_tready to o_rx_tvalid", transit_max);
+
+  if (client.ready_low_cycles != 0)
+    $fatal(1, "o_tx_tready low for %0d cycles at 200 Gb/s", client.ready_low_cycles);
+  if (line.underruns != 0) $fatal(1, "%0d transmit underrun cycles", line.underruns);
+  snapshot();
+  read_counter(CNT_SD_OVERRUN, overruns);
+  read_counter(CNT_LOF, lof);
+  if (overruns != 0 || lof != 0)
+    $fatal(1, "%0d overruns and %0d losses of frame on a paced line", overruns, lof);
+  if (!noisy) begin
+    expect_counter(CNT_CORR_ONES, 0);
+    expect_counter(CNT_CORR_ZEROS, 0);
+    expect_counter(CNT_UNCORR, 0);
+    expect_counter(CNT_HDR_ERR, 0);
+    expect_counter(CNT_BIP_ERR, 0);
+    if (sink.user_words != 0) $fatal(1, "%0d tuser words on a noiseless line", sink.user_words);
+  end
+
+  if (sent_rate < 199.0) $fatal(1, "%0.1f Gb/s taken over %0d cycles", sent_rate, cycles);
+  read_counter(CNT_UNCORR, value);
+  $display(
+      "%s: %0.1f Gb/s taken over %0d frames of %0.1f cycles, %0.1f Gb/s from first to last word delivered, longest transit %0d cycles",
+      test_name, sent_rate, frames, frame_cycles(), received_rate, transit_max);
+  $display("%s: Eb/N0 %s, %0d uncorrectable blocks", test_name, noisy ? $sformatf
+           ("%0.2f dB", ebn0_db) : "noiseless", value);
+  result("tx_gbps", $sformatf("%0.2f", sent_rate));
+  result("rx_gbps", $sformatf("%0.2f", received_rate));
+  result("transit_max", $sformatf("%0d", transit_max));
+endtask
+
+// TEST: SD_LOCK
+// Lock time counts from the edge that takes the word completing the first whole alignment word
+// received after RX_SRST ends.
+task automatic test_lock();
+  int            offsets         [$] = '{0, 1, 63, 64, 320, 576, 577, 639};
+  longint        release_edge;
+  longint        release_samples;
+  longint        first_word;
+  longint        word_edge;
+  longint        lock_edge;
+  longint        limit;
+  real           lock_frames;
+  real           lock_max;
+  logic   [31:0] status;
+  int            rotation_code;
+
+  line.loopback = 1'b1;
+  line.hold     = 1'b0;
+  client.enable = 1'b1;
+  reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_SYNC);
+  lock_max = 0.0;
+  limit    = frames_to_cycles(6.0);
+
+  for (int turn = 0; turn < 2; turn++) begin
+    foreach (offsets[i]) begin
+      reg_write(REG_CTRL, ctrl_value | 32'h2);
+      line.invert = turn != 0;
+      line.restart(offsets[i]);
+      while (!line.restart_done) @(posedge i_clk);
+      reg_write(REG_IRQ_STATUS, IRQ_MASK);
+      wait_cycles(2);
+      if (o_irq) $fatal(1, "o_irq high after clearing IRQ_STATUS");
+
+      reg_write(REG_CTRL, ctrl_value & ~32'h2);
+      release_edge    = now();
+      release_samples = line.rx_samples;
+      first_word      = line.restart_frame_sample;
+      while (first_word < release_samples) first_word += FRAME_SAMPLES;
+      while (!o_irq) begin
+        if (now() > release_edge + limit)
+          $fatal(
+              1,
+              "no lock at rotation %0d offset %0d within %0d cycles",
+              turn * 180,
+              offsets[i],
+              limit
+          );
+        @(posedge i_clk);
+      end
+      lock_edge = now();
+      word_edge = line.sample_edge(first_word + longint'(ALIGN_W) - 1);
+      if (word_edge < 0) $fatal(1, "lock before the first alignment word was received");
+      lock_frames = real'(lock_edge - word_edge) / frame_cycles();
+      if (lock_frames > lock_max) lock_max = lock_frames;
+      reg_read(REG_STATUS, status);
+      rotation_code = turn * 2;
+      $display("sd_lock: rotation %0d offset %0d: lock %0d cycles after release, %0.2f frames",
+               turn * 180, offsets[i], lock_edge - release_edge, lock_frames);
+      if (status[STATUS_RX_STATE_LSB+:2] != ALIGN_SYNC ||
+          status[STATUS_RX_ROTATION_LSB+:2] != 2'(rotation_code))
+        $fatal(1, "STATUS 0x%08h after lock at rotation %0d", status, turn * 180);
+      if (lock_frames > real'(LOCK_FRAMES_MAX))
+        $fatal(
+            1,
+            "lock took %0.2f frames at rotation %0d offset %0d",
+            lock_frames,
+            turn * 180,
+            offsets[i]
+        );
+    end
+  end
+  snapshot();
+  expect_counter(CNT_LOF, 0);
+  $display("sd_lock: longest lock %0.2f frames", lock_max);
+  result("lock_max_frames", $sformatf("%0.3f", lock_max));
+endtask
+
+// TEST: SD_OVERRUN
+// The line runs at full rate for a few frames, so frame starts come closer than 124 cycles. The
+// model names the overrun frames and their undecoded output.
+task automatic test_overrun();
+  localparam real BURST_FRAMES = 3.0;
+  logic            [31:0] irq;
+  longint unsigned        overruns;
+  loopback_start();
+  run_frames(4.0);
+  line.set_pace(1, 1);
+  wait_cycles(int'(frames_to_cycles(BURST_FRAMES)));
+  line.set_pace(pace_step, pace_period);
+  run_frames(real'(frames));
+  loopback_finish();
+  if (line.underruns != 0) $fatal(1, "%0d transmit underrun cycles", line.underruns);
+  snapshot();
+  read_counter(CNT_SD_OVERRUN, overruns);
+  reg_read(REG_IRQ_STATUS, irq);
+  if (overruns == 0 || !irq[IRQ_SD_OVERRUN])
+    $fatal(1, "CNT_SD_OVERRUN %0d and IRQ_STATUS 0x%08h after a full-rate burst", overruns, irq);
+  $display("sd_overrun: %0d overruns in a burst of %0.1f frames", overruns, BURST_FRAMES);
+  result("overruns", $sformatf("%0d", overruns));
+endtask
+
+// TEST: SD_LOSS
+// A slip of three samples after a few frames moves every later alignment word, so the fifth bad
+// word is a loss of frame while blocks are still in the decoder, and the receiver relocks.
+task automatic test_loss();
+  localparam int SLIP_SAMPLES = -3;
+  logic   [31:0] irq;
+  longint        deadline;
+  longint        slip_edge;
+  loopback_start();
+  sink.allow_loss = 1'b1;
+  reg_write(REG_IRQ_STATUS, IRQ_MASK);
+  run_frames(6.0);
+  line.slip(SLIP_SAMPLES);
+  slip_edge = now();
+  deadline  = now() + frames_to_cycles(8.0);
+  do begin
+    if (now() > deadline) $fatal(1, "no loss of frame after a slip of %0d samples", SLIP_SAMPLES);
+    wait_cycles(16);
+    reg_read(REG_IRQ_STATUS, irq);
+  end while (!irq[IRQ_LOF]);
+  $display("sd_loss: loss of frame %0d cycles after the slip", now() - slip_edge);
+  wait_rx_sync(frames_to_cycles(6.0) + 2000);
+  run_frames(real'(frames));
+  loopback_finish();
+  snapshot();
+  expect_counter(CNT_LOF, 1);
+  result("loss_cycles", $sformatf("%0d", now() - slip_edge));
+endtask
+
+// TEST: SD_SRST
+// RX_SRST under traffic, with blocks in the decoder. The first cycle after the release carries an
+// APB read of STATUS and a client word. The dump restarts at the release, so the model checks
+// everything after it, with the counters taken relative to a snapshot in the hold.
+task automatic test_srst();
+  logic            [31:0] status;
+  longint unsigned        value;
+  longint                 received;
+  bit                     first_valid;
+  bit                     first_ready;
+  bit                     first_setup;
+  loopback_start();
+  sink.allow_loss = 1'b1;
+  run_frames(6.0);
+  while (!o_rx_tvalid) @(posedge i_clk);
+
+  reg_write(REG_CTRL, ctrl_value | 32'h2);
+  rx_dump.restart("after_srst");
+  snapshot();
+  for (cnt_index_e index = index.first();; index = index.next()) begin
+    read_counter(index, value);
+    counter_base[index] = value;
+    if (index == index.last()) break;
+  end
+  received = sink.received;
+  wait_cycles(int'(frame_cycles()));
+  if (sink.received != received) $fatal(1, "client words during the RX soft reset");
+  client.mode = SOURCE_SATURATE;
+  wait_cycles(2);
+  reg_write(REG_CTRL, ctrl_value & ~32'h2);
+  fork
+    reg_read(REG_STATUS, status);
+    begin
+      @(posedge i_clk);
+      first_valid = i_tx_tvalid;
+      first_ready = o_tx_tready;
+      first_setup = i_psel && !i_penable;
+    end
+  join
+  client.mode = SOURCE_RATE;
+  if (!first_setup || !first_valid || !first_ready)
+    $fatal(
+        1,
+        "first cycle after the RX soft reset: APB setup %0d, tvalid %0d, tready %0d",
+        first_setup,
+        first_valid,
+        first_ready
+    );
+  if (status[STATUS_RX_STATE_LSB+:2] == ALIGN_SYNC)
+    $fatal(1, "STATUS 0x%08h right after the RX soft reset", status);
+
+  wait_rx_sync(frames_to_cycles(6.0) + 2000);
+  run_frames(real'(frames));
+  loopback_finish();
+  if (sink.received == received) $fatal(1, "no word delivered after the RX soft reset");
+  snapshot();
+  expect_counter(CNT_LOF, counter_base[CNT_LOF]);
+endtask
