@@ -352,6 +352,8 @@ module msn_fec_hd
       .i_beat         (block_beat),
       .i_beat_hdr_err (block_hdr_err),
       .i_beat_stamp   (block_stamp),
+      .i_mode_notice  (rx_mode_change),
+      .i_notice_mode  (rx_mode),
       .i_cfg_window   (rx_active.window),
       .i_cfg_passes   (rx_active.passes),
       .o_cfg_wait     (rx_cfg_wait),

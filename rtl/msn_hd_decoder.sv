@@ -20,6 +20,8 @@ module msn_hd_decoder
     input rx_beat_t i_beat,
     input logic i_beat_hdr_err,
     input logic [LATENCY_W-1:0] i_beat_stamp,  // line cycle of the first bit of the arriving block
+    input logic i_mode_notice,  // a decoded header switched the receive mode
+    input mode_t i_notice_mode,
 
     // CONFIGURATION
     input  logic [WINDOW_W-1:0]               i_cfg_window,
@@ -94,6 +96,8 @@ module msn_hd_decoder
       .i_beat              (i_beat),
       .i_beat_hdr_err      (i_beat_hdr_err),
       .i_beat_stamp        (i_beat_stamp),
+      .i_mode_notice       (i_mode_notice),
+      .i_notice_mode       (i_notice_mode),
       .i_cfg_window        (i_cfg_window),
       .i_cfg_passes        (i_cfg_passes),
       .o_cfg_wait          (o_cfg_wait),
@@ -261,14 +265,23 @@ module msn_hd_decoder
   end
 
   // WINDOW STORE
-  logic                 out_busy;
-  logic                 corr_valid;
+  // A block carries the scheduler's pairing to the egress instead of the deframer's chain flag.
+  // The egress compares BIP-8 only with a paired predecessor, and a block that opens a window
+  // after a loss still continues the deframer's chain.
+  rx_beat_t                 ingest_beat;
+  logic                     out_busy;
+  logic                     corr_valid;
   // Counts are added per beat, so the block boundary of the counts is not needed.
   // verilator lint_off UNUSEDSIGNAL
-  logic                 corr_last;
+  logic                     corr_last;
   // verilator lint_on UNUSEDSIGNAL
-  logic [CNT_ADD_W-1:0] corr_ones;
-  logic [CNT_ADD_W-1:0] corr_zeros;
+  logic     [CNT_ADD_W-1:0] corr_ones;
+  logic     [CNT_ADD_W-1:0] corr_zeros;
+
+  always_comb begin
+    ingest_beat = i_beat;
+    ingest_beat.linked = !ingest_clear;
+  end
 
   msn_hd_window #(
       .M_MAX(M_MAX),
@@ -278,7 +291,7 @@ module msn_hd_decoder
       .i_clk              (i_clk),
       .i_rst_n            (store_rst_n),
       .i_ingest_valid     (ingest_valid),
-      .i_ingest_beat      (i_beat),
+      .i_ingest_beat      (ingest_beat),
       .i_ingest_data      (i_beat_data),
       .i_ingest_slot      (ingest_slot),
       .i_commit_valid     (commit_valid),

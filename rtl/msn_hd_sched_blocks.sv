@@ -15,6 +15,8 @@ module msn_hd_sched_blocks
     // verilator lint_on UNUSEDSIGNAL
     input logic                     i_beat_hdr_err,
     input logic     [LATENCY_W-1:0] i_beat_stamp,
+    input logic                     i_mode_notice,   // a decoded header switched the receive mode
+    input mode_t                    i_notice_mode,
 
     // CONFIGURATION
     input logic [WINDOW_W-1:0]               i_cfg_window,
@@ -94,6 +96,7 @@ module msn_hd_sched_blocks
   timer_t                                          out_age_r;  // cycles since the last output start
   logic                                            switch_pending_r;
   mode_t                                           switch_mode_r;
+  logic                                            switch_slot_valid_r;
   win_slot_t                                       switch_slot_r;  // first block of the new mode
   logic        [     WIN_SLOTS-1:0]                old_r;  // blocks of the window that ended
   logic        [     WIN_SLOTS-1:0]                discard_r;
@@ -109,23 +112,36 @@ module msn_hd_sched_blocks
   logic                                            after_last_output;
   logic                                            take_first;
   logic                                            new_window;
+  logic                                            notice_change;
+  logic                                            beat_change;
   logic                                            mode_change;
+  mode_t                                           change_mode;
+  logic                                            new_mode_block;
   logic                                            switch_now;
   logic                                            switch;
   logic                                            linked;
   logic        [      WINDOW_W-1:0]                window_now;
 
+  // The deframer's header decision names the new mode before the block's first beat, which on a
+  // line with gaps can come after the old window's next output has started. Either event starts
+  // the switch, and the first one wins.
   always_comb begin
     empty = live_r == '0;
     first_beat = i_beat_valid && i_beat.first && !i_srst;
     after_last_output = out_age_r >= i_since_frame + timer_t'(ALIGN_LATENCY);
     take_first = first_beat && (!i_lost || (empty && after_last_output));
     new_window = take_first && empty;
-    mode_change = take_first && !empty && i_beat.mode != mode_r;
+    notice_change = i_mode_notice && !i_srst && !i_lost && !empty && !switch_pending_r
+        && i_notice_mode != mode_r;
+    beat_change = take_first && !empty && !switch_pending_r && i_beat.mode != mode_r;
+    mode_change = notice_change || beat_change;
+    change_mode = beat_change ? i_beat.mode : i_notice_mode;
+    new_mode_block = take_first && !empty
+        && (beat_change || (switch_pending_r && i_beat.mode == switch_mode_r));
     switch_now = mode_change && i_since_frame >= timer_t'(FRAME_TO_TICK);
     switch = switch_now || (i_tick && switch_pending_r);
-    linked = i_beat.linked && chain_ok_r && !new_window && !mode_change;
-    window_now = (new_window || mode_change) ? i_cfg_window : window_r;
+    linked = i_beat.linked && chain_ok_r && !new_window && !new_mode_block;
+    window_now = (new_window || new_mode_block) ? i_cfg_window : window_r;
   end
 
   // INGEST
@@ -227,6 +243,7 @@ module msn_hd_sched_blocks
       out_age_r <= '1;
       switch_pending_r <= 1'b0;
       switch_mode_r <= MODE_RESET;
+      switch_slot_valid_r <= 1'b0;
       switch_slot_r <= '0;
     end else begin
       if (new_window || switch || empty) begin
@@ -237,15 +254,22 @@ module msn_hd_sched_blocks
       end
 
       if (new_window) mode_r <= i_beat.mode;
-      else if (switch_now) mode_r <= i_beat.mode;
+      else if (switch_now) mode_r <= change_mode;
       else if (switch) mode_r <= switch_mode_r;
 
       if (mode_change && !switch_now) begin
         switch_pending_r <= 1'b1;
-        switch_mode_r <= i_beat.mode;
-        switch_slot_r <= alloc_slot_r;
+        switch_mode_r <= change_mode;
       end else if (switch) begin
         switch_pending_r <= 1'b0;
+      end
+
+      // A new block taken before the tick is in the window at the switch and must stay.
+      if (switch) begin
+        switch_slot_valid_r <= 1'b0;
+      end else if (new_mode_block) begin
+        switch_slot_valid_r <= 1'b1;
+        switch_slot_r <= alloc_slot_r;
       end
 
       if (i_out_start) out_age_r <= timer_t'(1);
@@ -363,7 +387,7 @@ module msn_hd_sched_blocks
       discard_wait_r <= '0;
     end else begin
       if (switch) begin
-        old_r <= live_r & ~(switch_now ? '0 : WIN_SLOTS'(1) << switch_slot_r);
+        old_r <= live_r & ~(switch_slot_valid_r ? WIN_SLOTS'(1) << switch_slot_r : '0);
         discard_wait_r <= DISCARD_WAIT_W'(DISCARD_WAIT);
       end else if (discard_wait_r == DISCARD_WAIT_W'(1)) begin
         discard_r <= old_r & live_r;

@@ -19,6 +19,8 @@ module msn_hd_scheduler
     input rx_beat_t                 i_beat,
     input logic                     i_beat_hdr_err,
     input logic     [LATENCY_W-1:0] i_beat_stamp,
+    input logic                     i_mode_notice,
+    input mode_t                    i_notice_mode,
 
     // CONFIGURATION
     input  logic [WINDOW_W-1:0]               i_cfg_window,
@@ -129,6 +131,8 @@ module msn_hd_scheduler
       .i_beat             (i_beat),
       .i_beat_hdr_err     (i_beat_hdr_err),
       .i_beat_stamp       (i_beat_stamp),
+      .i_mode_notice      (i_mode_notice),
+      .i_notice_mode      (i_notice_mode),
       .i_cfg_window       (i_cfg_window),
       .i_cfg_passes       (i_cfg_passes),
       .i_tick             (tick),

@@ -17,6 +17,8 @@ import msn_hd_decoder_model as dm
 import msn_model as mm
 
 CASE_NAME = "rx_mode_lost_countdown"
+GAP_CASE_NAME = "rx_mode_gap"
+GAP_CYCLES = 80  # idle cycles after the header of the first new-mode frame
 FLUSH_FRAMES = mm.RX_WINDOW_MAX + 2
 USER = 0x3200_0204
 LOST_ERRORS = 4
@@ -140,9 +142,86 @@ def expect(steps: list, marks: dict, line: np.ndarray, sent: list, starts: list)
     return res, words, run
 
 
+# GAP AFTER THE FIRST NEW HEADER
+# A normal countdown from t = 2 to t = 4 at m = 320. The line stops for GAP_CYCLES after the word
+# that completes the header of the first t = 4 frame, so that frame's first beat reaches the
+# decoder long after the old window's next output would start.
+def gap_plan() -> tuple[list, int]:
+    t2, t4 = mm.mode_value(320, 2), mm.mode_value(320, 4)
+    cmax = mm.mode_info(t2).count_max
+    steps = [Step(t2), Step(t2)] + [Step(t2, c) for c in (cmax, 61, cmax, 70, cmax)]
+    steps += [Step(t2, 0, d, t4) for d in range(mm.DRAIN_FRAMES, 0, -1)]
+    first_t4 = len(steps)
+    steps.append(Step(t4, cmax, note=f"first t=4 frame, {GAP_CYCLES} idle cycles after its header"))
+    steps += [Step(t4, c) for c in (70, cmax, 45, cmax)]
+    steps += [Step(t4) for _ in range(FLUSH_FRAMES)]
+    return steps, first_t4
+
+
+def build_gap(out_dir, command: str) -> list:
+    folder = Path(out_dir) / GAP_CASE_NAME
+    steps, first_t4 = gap_plan()
+    line, sent, starts, _ = build_line(steps)
+    gap_word = (starts[first_t4] + mm.HDR_W - 1) // mm.HD_LINE_W + 1
+    cycles = np.arange(len(line), dtype=np.int64)
+    cycles[gap_word:] += GAP_CYCLES
+    run = dm.run(line, cycles)
+    words, users, _ = run.words()
+    res = mm.receive(line.reshape(-1))
+    if res.counters["mode_change"] != 1 or run.counters["uncorr"] or users.any():
+        raise RuntimeError(f"{GAP_CASE_NAME}: {res.counters['mode_change']} mode changes, "
+                           f"decoder model counters {run.counters}")
+    traffic = [i for i, s in enumerate(steps) if s.count and i >= first_t4]
+    if not np.array_equal(words[-sum(steps[i].count for i in traffic):],
+                          np.concatenate([sent[i] for i in traffic])):
+        raise RuntimeError(f"{GAP_CASE_NAME}: the t=4 words are not delivered")
+
+    folder.mkdir(parents=True, exist_ok=True)
+    mm.write_line_file(folder / "rx_line.hex", line, comment=command,
+                       invalid_before={gap_word: GAP_CYCLES})
+    mm.write_client_file(folder / "rx_expect.hex", words, users, comment=command)
+    md = mm.mode_info(steps[0].mode)
+    counters = dict(cnt_hdr_err=run.counters["hdr_err"], cnt_lof=run.counters["lof"],
+                    cnt_lom=run.counters["lom"], cnt_bip_err=run.counters["bip_err"],
+                    cnt_rx_words=len(words))
+    lines = [
+        f"# {command}",
+        f"case={GAP_CASE_NAME}",
+        f"mode=0x{steps[0].mode:02x}",
+        f"mode_name={md.name}",
+        f"modes={mm.mode_name(steps[0].mode)} {mm.mode_name(steps[-1].mode)}",
+        f"frames={len(steps)}",
+        f"frame_bits={md.frame_bits}",
+        f"line_words={len(line)}",
+        f"invalid_cycles={GAP_CYCLES}",
+        "offset=0",
+        "rotation=0",
+        "slips=none",
+        f"rx_cfg=reset values (WINDOW {mm.RX_WINDOW_DEFAULT}, TOL {mm.RX_TOL_DEFAULT})",
+        f"tx_words={sum(s.count for s in steps)}",
+        f"expect_words={len(words)}",
+        "expect_gaps=none",
+        "expect_rx_state=2",
+        "expect_rx_rotation=0",
+        f"expect_rx_mode=0x{steps[-1].mode:02x}",
+        f"expect_rx_oh_user=0x{USER:08x}",
+        f"expect_switch_frames={first_t4}",
+    ]
+    lines += [f"expect_{k}={v}" for k, v in sorted(counters.items())]
+    lines += [
+        f"note=the idle cycles come before line word {gap_word}, so the header of frame "
+        f"{first_t4} decodes on time and its first beat follows the gap",
+        "note=the expected words come from the HD decoder model with the line cycles of the gap, "
+        "because the old blocks that leave before the switch depend on the timing",
+    ]
+    (folder / "case.txt").write_text("\n".join(lines) + "\n")
+    return [(folder / name, (folder / name).stat().st_size)
+            for name in ("rx_line.hex", "rx_expect.hex", "case.txt")]
+
+
 # CASE FILES
 def build(out_dir, command: str | None = None) -> list:
-    """Write the case folder under out_dir and return (path, size) of each file."""
+    """Write the case folders under out_dir and return (path, size) of each file."""
     folder = Path(out_dir) / CASE_NAME
     if command is None:
         command = f"python3 dv/model/gen_mode_cases.py --out {out_dir}"
@@ -206,7 +285,7 @@ def build(out_dir, command: str | None = None) -> list:
             lines.append(f"frame_{i}={'; '.join(what)}")
     (folder / "case.txt").write_text("\n".join(lines) + "\n")
     return [(folder / name, (folder / name).stat().st_size)
-            for name in ("rx_line.hex", "rx_expect.hex", "case.txt")]
+            for name in ("rx_line.hex", "rx_expect.hex", "case.txt")] + build_gap(out_dir, command)
 
 
 def main(argv=None) -> int:

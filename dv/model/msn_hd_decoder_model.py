@@ -596,8 +596,9 @@ def egress(windows: list, rx: mm.RxResult, cfg: DecoderConfig) -> tuple[list, di
             counters["uncorr"] += int(blk.uncorrectable)
             counters["rx_frames"] += 1
             counters["rx_words"] += count
-            if (before is not None and not before.block.frame.header_error
-                    and not blk.frame.header_error and not before.block.fields.drain):
+            # compared only with the predecessor the block is paired with
+            if (before is not None and blk.pred == "prev" and not before.block.frame.header_error
+                    and not blk.frame.header_error):
                 counters["bip_err"] += bin((oh.bip8 ^ before.bip) & 0xFF).count("1")
             outputs.append(ob)
             before = ob

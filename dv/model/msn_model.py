@@ -858,7 +858,11 @@ class Receiver:
 
     @staticmethod
     def _compare_bip(before: RxFrame | None, fr: RxFrame, res: RxResult) -> None:
-        if before is None or before.header_error or fr.header_error or before.fields.drain:
+        # only a frame that pairs with the one before it is compared
+        if before is None or before.header_error or fr.header_error or before.fields is None:
+            return
+        if (fr.fields.chain_start or fr.new_pairing or fr.fields.mode != before.fields.mode
+                or fr.fields.mfi != (before.fields.mfi + 1) % MFI_MOD):
             return
         if res.counters["bip_err"] is None:
             return

@@ -27,7 +27,7 @@ bind msn_hd_decoder msn_tb_synd_invariant #(
     .i_commit_prev      (commit_prev),
     .i_commit_prev_valid(commit_prev_valid),
     .i_commit_next      (commit_next),
-    .i_commit_next_valid(commit_next_valid),
+    .i_commit_next_valid(store_next_valid),
     .i_commit_slot      (commit_slot),
     .i_commit_prev_slot (commit_prev_slot),
     .i_commit_first     (commit_first),

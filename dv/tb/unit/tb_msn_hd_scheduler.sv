@@ -81,6 +81,8 @@ module tb_msn_hd_scheduler;
       .i_beat              (beat),
       .i_beat_hdr_err      (beat_hdr_err),
       .i_beat_stamp        (beat_stamp),
+      .i_mode_notice       (1'b0),
+      .i_notice_mode       (MODE_RESET),
       .i_cfg_window        (cfg_window),
       .i_cfg_passes        (cfg_passes),
       .o_cfg_wait          (cfg_wait),
