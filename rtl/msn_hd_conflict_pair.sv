@@ -49,18 +49,26 @@ module msn_hd_conflict_pair
   end
 
   // CROSSING HITS
+  // Flips are decoded to one-hot lane vectors and transposed, as in the record update.
+  logic [E-1:0][E-1:0] flip_lanes;  // indexed [older lane][newer lane]
   logic [E-1:0][E-1:0] cross_hit;
 
   always_comb begin
-    cross_hit = '0;
     for (int c = 0; c < E; c++) begin
+      flip_lanes[c] = '0;
       for (int t = 0; t < T_MAX; t++) begin
         if (i_older_flip[c][t].commit
             && (i_older_flip[c][t].row_half ? cross_row : cross_column)
             && i_older_flip[c][t].index[ROW_W-1:E_IDX_W] == i_newer_first[ROW_W-1:E_IDX_W]) begin
-          cross_hit[i_older_flip[c][t].index[E_IDX_W-1:0]][c] = 1'b1;
+          flip_lanes[c] = flip_lanes[c] | (E'(1) << i_older_flip[c][t].index[E_IDX_W-1:0]);
         end
       end
+    end
+  end
+
+  for (genvar e = 0; e < E; e++) begin : g_transpose
+    always_comb begin
+      for (int c = 0; c < E; c++) cross_hit[e][c] = flip_lanes[c][e];
     end
   end
 
@@ -69,12 +77,12 @@ module msn_hd_conflict_pair
   logic [E-1:0][E-1:0] found_at;
 
   always_comb begin
-    found_at = '0;
     for (int e = 0; e < E; e++) begin
+      found_at[e] = '0;
       for (int u = 0; u < T_MAX; u++) begin
         if (i_newer_flip[e][u].found
             && {i_newer_flip[e][u].pos[POS_W-1:E_IDX_W], E_IDX_W'(0)} == base) begin
-          found_at[e][i_newer_flip[e][u].pos[E_IDX_W-1:0]] = 1'b1;
+          found_at[e] = found_at[e] | (E'(1) << i_newer_flip[e][u].pos[E_IDX_W-1:0]);
         end
       end
     end

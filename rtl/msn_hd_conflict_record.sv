@@ -43,18 +43,27 @@ module msn_hd_conflict_record
 
   // CROSSING HITS
   // Hit [e][c]: commit lane c flips a bit of the component on lane e.
+  // Each flip is decoded to a one-hot lane vector and the vectors are transposed, because a
+  // dynamic index written inside the loop elaborates to a demultiplexer per flip.
+  logic [E-1:0][E-1:0] flip_lanes;  // indexed [commit lane][lane]
   logic [E-1:0][E-1:0] cross_hits;
 
   always_comb begin
-    cross_hits = '0;
     for (int c = 0; c < E; c++) begin
+      flip_lanes[c] = '0;
       for (int t = 0; t < T_MAX; t++) begin
         if (i_commit_flip[c][t].commit
             && (i_commit_flip[c][t].row_half ? cross_row : cross_column)
             && i_commit_flip[c][t].index[ROW_W-1:E_IDX_W] == i_first[ROW_W-1:E_IDX_W]) begin
-          cross_hits[i_commit_flip[c][t].index[E_IDX_W-1:0]][c] = 1'b1;
+          flip_lanes[c] = flip_lanes[c] | (E'(1) << i_commit_flip[c][t].index[E_IDX_W-1:0]);
         end
       end
+    end
+  end
+
+  for (genvar e = 0; e < E; e++) begin : g_transpose
+    always_comb begin
+      for (int c = 0; c < E; c++) cross_hits[e][c] = flip_lanes[c][e];
     end
   end
 

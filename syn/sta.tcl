@@ -1,13 +1,24 @@
 foreach lib $env(STA_LIBS) {
   read_liberty $lib
 }
-read_verilog $env(STA_NETLIST)
+foreach netlist $env(STA_NETLIST) {
+  read_verilog $netlist
+}
 link_design $env(DESIGN_NAME)
 read_sdc $env(SDC_FILE)
 
 # The reset net is a single unbuffered input until placement repairs its fanout,
 # so it is left out here and timed by the layout flow.
-set_false_path -from [get_ports i_rst_n]
+if { [get_ports -quiet i_rst_n] ne "" } {
+  set_false_path -from [get_ports i_rst_n]
+}
+
+# A unit without a clock sits between registers of its parent, so its ports take no
+# budget here. The parent links its netlist and times those paths end to end.
+if { [get_ports -quiet i_clk] eq "" } {
+  set_input_delay 0 -clock core_clock [all_inputs]
+  set_output_delay 0 -clock core_clock [all_outputs]
+}
 
 # SUMMARY LINE
 proc register_name { pin } {
@@ -49,8 +60,11 @@ set start_name [register_name $start_pin]
 set end_name [register_name [$path_end pin]]
 
 # Port budgets are estimates, so the worst internal path is reported as well.
-set internal_end [lindex [find_timing_paths -path_delay max -sort_by_slack \
-  -from [all_registers -clock_pins] -to [all_registers -data_pins]] 0]
+set internal_end ""
+if { [llength [all_registers -edge_triggered -cells]] > 0 } {
+  set internal_end [lindex [find_timing_paths -path_delay max -sort_by_slack \
+    -from [all_registers -clock_pins] -to [all_registers -data_pins]] 0]
+}
 if { $internal_end eq "" } {
   set internal_ps none
 } else {
