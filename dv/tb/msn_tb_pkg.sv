@@ -40,14 +40,18 @@ package msn_tb_pkg;
   localparam logic [31:0] TX_CFG_MASK = 32'h0000_013F;
   localparam logic [31:0] RX_CFG_MASK = 32'h0000_F10F;
   localparam logic [31:0] RX_PASSES_MASK = 32'h000F_FFFF;
+  localparam int RX_CFG_PRBS_CHK = 8;
 
   // STATUS FIELDS
   localparam int STATUS_RX_STATE_LSB = 0;
   localparam int STATUS_RX_ROTATION_LSB = 2;
   localparam int STATUS_TX_COMMIT_PENDING = 4;
+  localparam int STATUS_RX_COMMIT_PENDING = 5;
   localparam int STATUS_TX_DRAIN = 6;
+  localparam int STATUS_RX_CFG_WAIT = 7;
   localparam int STATUS_RX_MODE_LSB = 8;
   localparam int STATUS_RX_MODE_VALID = 14;
+  localparam int STATUS_PRBS_LOCK = 15;
   localparam int STATUS_TX_MODE_LSB = 16;
   localparam logic [31:0] STATUS_RX_MODE_MASK = 32'h0000_3F00;
 

@@ -203,6 +203,8 @@ module tb_msn_fec_hd
   `include "tb_msn_fec_hd_tx.svh"
   `include "tb_msn_fec_hd_rx.svh"
   `include "tb_msn_fec_hd_dec.svh"
+  `include "tb_msn_fec_hd_regs.svh"
+  `include "tb_msn_fec_hd_prbs.svh"
 
   // TEST SELECTION
   initial begin
@@ -240,7 +242,8 @@ module tb_msn_fec_hd
     void'($urandom(seed));
 
     case (test_name)
-      "tx_modes", "rx_lock", "rx_case": timeout = 400_000;
+      "tx_modes", "rx_lock", "rx_case", "prbs_e2e": timeout = 400_000;
+      "irq": timeout = 1_000_000;
       default: timeout = 100_000;
     endcase
     void'($value$plusargs("timeout=%d", timeout));
@@ -261,11 +264,17 @@ module tb_msn_fec_hd
       "tx_prbs": test_tx_prbs();
       "regs_reset": test_regs_reset();
       "rx_loopback": test_rx_loopback(rotation, offset, error_rate, slip_frames, slip_bits);
-      "rx_latency": test_rx_latency();
+      "rx_latency": test_rx_latency(error_rate);
       "rx_lock": test_rx_lock();
       "rx_srst": test_rx_srst(rotation, offset);
       "rx_longrun": test_rx_longrun(rotation, offset, error_rate);
       "dec_srst": test_dec_srst();
+      "rx_cfg_limit": test_rx_cfg_limit(error_rate);
+      "irq": test_irq();
+      "cnt_snapshot": test_cnt_snapshot();
+      "tx_commit_frame": test_tx_commit_frame();
+      "rst_loopback": test_rst_loopback();
+      "prbs_e2e": test_prbs_e2e();
       "rx_case": begin
         if (!$value$plusargs("case=%s", case_name)) $fatal(1, "rx_case needs +case=NAME");
         test_rx_case(case_name);

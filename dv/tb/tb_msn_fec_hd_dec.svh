@@ -108,7 +108,10 @@ task automatic test_dec_srst();
   end while (uncorrectable == 0);
 
   // soft reset with marked blocks in the window
+  // The dump also samples the edge that completes the write, which still carries the last word
+  // before the reset, so the new dump starts one edge later.
   reg_write(REG_CTRL, ctrl_value | 32'h2);
+  @(posedge i_clk);
   rx_dump.restart("after_srst");
   snapshot();
   read_counter(CNT_UNCORR, uncorrectable);

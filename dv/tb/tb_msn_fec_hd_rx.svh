@@ -143,7 +143,9 @@ endtask
 // bit of the frame to the edge of the frame's first client word. The first word sits in the
 // first data slot, which moves with the payload count, so the fixed-latency rule compares
 // frames whose first data slot is the same. LATENCY counts from the first bit of the block,
-// which is frame bit 128, and is read shortly after each first word.
+// which is frame bit 128, and is read shortly after each first word. The client runs at
+// 400 Gb/s on a line without stalls, so neither FIFO may fill: tready never falls, every word
+// arrives in order without tuser, and the frames carry what the client offered.
 function automatic int first_data_slot(int count, int slots);
   for (int j = 0; j < slots; j++) if ((j + 1) * count / slots > j * count / slots) return j;
   return -1;
@@ -155,38 +157,45 @@ function automatic longint rx_taken_edge(longint tx_bit);
   return (rx_bit >= 0) ? receiver.word_taken_edge(rx_bit / LINE_BITS) : -1;
 endfunction
 
-task automatic test_rx_latency();
+task automatic test_rx_latency(real error_rate);
   localparam int FRAMES = 24;
-  logic        [31:0] active;
-  logic        [31:0] latency_register;
-  frame_info_t        frame;
-  int                 index;
-  int                 samples;
-  int                 slot;
-  longint             word_index;
-  longint             frame_edge;
-  longint             block_edge;
-  longint             arrival;
-  longint             deadline;
-  longint             bound;
-  longint             latency;
-  longint             block_latency;
-  longint             by_slot          [int];
-  int                 sample_mfi       [$];
-  int                 sample_slot      [$];
-  longint             sample_latency   [$];
-  longint             sample_block     [$];
-  longint             sample_register  [$];
-  string              name;
+  logic            [31:0] active;
+  logic            [31:0] latency_register;
+  frame_info_t            frame;
+  int                     index;
+  int                     samples;
+  int                     slot;
+  longint                 word_index;
+  longint                 frame_edge;
+  longint                 block_edge;
+  longint                 arrival;
+  longint                 deadline;
+  longint                 bound;
+  longint                 latency;
+  longint                 block_latency;
+  longint                 by_slot          [int];
+  int                     sample_mfi       [$];
+  int                     sample_slot      [$];
+  longint                 sample_latency   [$];
+  longint                 sample_block     [$];
+  longint                 sample_register  [$];
+  int                     first_frame;
+  longint                 offered;
+  longint                 carried;
+  longint                 cycles;
+  longint unsigned        uncorrectable;
+  string                  name;
 
   name = mode_name(test_mode);
-  rx_loopback_start(0, 0, 0.0);
+  rx_loopback_start(0, 0, error_rate);
+  if (rx_dump.model_only) sink.check = SINK_NONE;
   reg_read(REG_RX_ACTIVE, active);
   bound = longint'($floor(real'(active[3:0] + 1) * frame_cycles(test_mode))) +
       longint'(LATENCY_MARGIN);
   word_index = rx_first_index;
   index = segment_first_frame();
   samples = 0;
+  first_frame = -1;
 
   while (samples < FRAMES) begin
     deadline = now() + frames_to_cycles(2.0, test_mode);
@@ -197,6 +206,7 @@ task automatic test_rx_latency();
     frame = monitor.frames[index];
     index++;
     if (frame.count == 0) continue;
+    if (first_frame < 0) first_frame = index - 1;
 
     while (rx_taken_edge(frame.start_bit + longint'(HDR_W)) < 0) @(posedge i_clk);
     frame_edge = rx_taken_edge(frame.start_bit);
@@ -258,9 +268,44 @@ task automatic test_rx_latency();
           sample_block[i]
       );
 
+  // rate over the sampled frames, which follow each other on the line
+  while (index >= monitor.frames.size()) @(posedge i_clk);
+  carried = 0;
+  for (int i = first_frame; i < index; i++) carried += longint'(monitor.frames[i].count);
+  cycles = monitor.frames[index].cycle - monitor.frames[first_frame].cycle;
+  offered = client.accepted_between(monitor.frames[first_frame].cycle, monitor.frames[index].cycle);
+  $display("rx_latency %s: %0d words offered and %0d carried in %0d frames over %0d cycles", name,
+           offered, carried, index - first_frame, cycles);
+  if (offered * client.rate_word < cycles * client.rate_step - longint'(client.rate_word) ||
+      offered * client.rate_word > cycles * client.rate_step + longint'(client.rate_word))
+    $fatal(1, "client offered %0d words in %0d cycles, below 400 Gb/s", offered, cycles);
+  if (carried < offered - longint'(count_limit(
+          test_mode
+      )) || carried > offered + longint'(count_limit(
+          test_mode
+      )))
+    $fatal(1, "frames carried %0d words while the client offered %0d", carried, offered);
+
   rx_wait_delivered();
-  $display("rx_latency %s: %0d frames, bound %0d cycles", name, samples, bound);
+  if (client.ready_low_cycles != 0)
+    $fatal(1, "tready fell for %0d cycles at 400 Gb/s", client.ready_low_cycles);
+  if (line.underruns != 0) $fatal(1, "%0d line underrun cycles", line.underruns);
+  snapshot();
+  expect_counter(CNT_RX_WORDS, longint'(sink.received));
+  expect_counter(CNT_LOF, 0);
+  read_counter(CNT_UNCORR, uncorrectable);
+  if (!rx_dump.model_only && (uncorrectable != 0 || sink.user_words != 0 || sink.skipped != 0))
+    $fatal(
+        1,
+        "%0d uncorrectable blocks, %0d tuser words, %0d words lost",
+        uncorrectable,
+        sink.user_words,
+        sink.skipped
+    );
+  $display("rx_latency %s: %0d frames, bound %0d cycles, %0d channel errors", name, samples, bound,
+           receiver.errors_injected);
   foreach (by_slot[i]) result($sformatf("latency_slot%0d", i), $sformatf("%0d", by_slot[i]));
+  result("rate_words", $sformatf("%0d/%0d", offered, cycles));
   finish_tx();
 endtask
 

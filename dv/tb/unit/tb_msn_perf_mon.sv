@@ -4,6 +4,8 @@ module tb_msn_perf_mon;
 
   localparam int RANDOM_CYCLES = 20000;
   localparam int CARRY_CYCLES = 200000;  // three wraps of the low half at 0xFFFF per cycle
+  localparam int WRAP_CYCLES = 2000;
+  localparam longint unsigned WRAP_DISTANCE_MAX = 64'h0000_0000_0004_0000;
   localparam int WATCHDOG_CYCLES = 500000;
   localparam int SNAPSHOT_LATENCY = 2;
 
@@ -15,10 +17,11 @@ module tb_msn_perf_mon;
 
   // REFERENCE
   logic [CNT_NUM-1:0][    CNT_W-1:0] ref_count;
-  logic [CNT_NUM-1:0][    CNT_W-1:0] ref_pipe            [SNAPSHOT_LATENCY];
+  logic [CNT_NUM-1:0][    CNT_W-1:0] ref_pipe                             [SNAPSHOT_LATENCY];
   int                                cycle;
   int                                checks;
   int                                wraps;
+  logic [CNT_NUM-1:0]                full_wrapped;  // counter passed 2^64
   int                                increment_snapshots;
 
   msn_perf_mon u_dut (
@@ -54,6 +57,9 @@ module tb_msn_perf_mon;
         ref_count[i] <= ref_count[i] + CNT_W'(cnt_add[i]);
         if (ref_count[i][31:0] > ~32'(cnt_add[i])) begin
           wraps <= wraps + 1;
+        end
+        if (ref_count[i] > ~CNT_W'(cnt_add[i])) begin
+          full_wrapped[i] <= 1'b1;
         end
       end
       ref_pipe[0] <= snapshot ? ref_count : ref_pipe[0];
@@ -109,6 +115,33 @@ module tb_msn_perf_mon;
     end
   endtask
 
+  // The specification gives no counter preset, so the two halves are forced just below 2^64 while
+  // nothing is added, and the reference takes the same values. The unit's own check that no
+  // increment is lost would see the jump, so assertions are off for those cycles.
+  task automatic load_near_wrap();
+    logic [CNT_NUM-1:0][CNT_W/2-1:0] low;
+    logic [CNT_NUM-1:0][CNT_W/2-1:0] high;
+    logic [CNT_W-1:0] value;
+    @(negedge clk);
+    cnt_add  = '0;
+    snapshot = 1'b0;
+    repeat (SNAPSHOT_LATENCY + 2) @(negedge clk);
+    for (int i = 0; i < CNT_NUM; i++) begin
+      value        = ~CNT_W'(0) - CNT_W'($urandom_range(int'(WRAP_DISTANCE_MAX)));
+      low[i]       = value[CNT_W/2-1:0];
+      high[i]      = value[CNT_W-1:CNT_W/2];
+      ref_count[i] = value;
+    end
+    $assertoff;
+    force u_dut.low_r = low;
+    force u_dut.high_r = high;
+    @(negedge clk);
+    release u_dut.low_r;
+    release u_dut.high_r;
+    repeat (2) @(negedge clk);
+    $asserton;
+  endtask
+
   task automatic apply_reset(int cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -133,6 +166,7 @@ module tb_msn_perf_mon;
     cycle = 0;
     checks = 0;
     wraps = 0;
+    full_wrapped = '0;
     increment_snapshots = 0;
     rst_n = 1'b0;
     cnt_add = '0;
@@ -168,6 +202,13 @@ module tb_msn_perf_mon;
     drive_random(RANDOM_CYCLES, 10);
     drive_carry(CARRY_CYCLES);
     drive_random(RANDOM_CYCLES / 4, 30);
+
+    // wrap at 2^64
+    load_near_wrap();
+    drive_random(WRAP_CYCLES, 20);
+    if (full_wrapped != '1) begin
+      $fatal(1, "counters %b did not wrap at 2^64", ~full_wrapped);
+    end
 
     // Reset in the middle of counting clears counters and snapshots.
     apply_reset(3);
