@@ -643,6 +643,115 @@ magnitude thresholds are 0.25, 0.5 and 0.75. Near the decoding threshold these
 steps give the four levels log-likelihood ratios close to 1 : 3 : 5 : 7, the
 ratios of the channel values. The channel is ``dv/model/msn_sd_channel.py``.
 
+Schedule, output and latency
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The decoder receives a block as 32 beats of eight rows, in the beat format of
+the SD encoder, and passes it to the egress as 32 beats of hard decisions in
+the same row order. Let f(n) be the cycle in which ``i_frame_start`` flags the
+start of frame n at the decoder. Block n is the block that follows that frame
+start.
+
+The decoder keeps time in periods. Period n starts with a tick in cycle
+
+``t(n) = max(f(n+1) + D_T, t(n-1) + 112)`` with D_T = 24,
+
+so a tick follows the next frame start by D_T cycles and two ticks are at
+least 112 cycles apart. Block n must have received its last beat by cycle
+t(n). A period issues six slots of 16 cycles, one band of 16 lines per
+cycle, in cycles t(n) + 1 to t(n) + 96:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Slot
+     - Cycles after t(n)
+     - Block
+     - Half-iteration
+   * - 0
+     - 1 to 16
+     - n-1
+     - 4 (rows)
+   * - 1
+     - 17 to 32
+     - n
+     - 1 (columns)
+   * - 2
+     - 33 to 48
+     - n-1
+     - 5 (columns)
+   * - 3
+     - 49 to 64
+     - n
+     - 2 (rows)
+   * - 4
+     - 65 to 80
+     - n-1
+     - 6 (rows)
+   * - 5
+     - 81 to 96
+     - n
+     - 3 (columns)
+
+Half-iterations are numbered 1 to 6 as in the table of half-iteration
+constants. A slot whose block is missing is idle. Slot 0 of period n runs only
+after the extrinsic values of slot 5 of period n-1 are written, which the
+112-cycle spacing ensures.
+
+The first beat of block n leaves in cycle
+
+``max(f(n) + 416, t(n+1) + 105)``
+
+and the 32 beats follow in consecutive cycles. On a line whose frame starts
+follow each other by S cycles, with S constant or varying between 124 and 143,
+the first term is the larger one, so the output starts exactly 416 cycles
+after the block's frame start for every error pattern and every frame. At the
+200 Gb/s pace (126.7 cycles per frame on average) and at 124 cycles this holds.
+With S of 144 or more the second term takes over and the latency becomes
+2S + 129 cycles, which is again fixed for a constant S. On an irregular line the
+latency is 416 cycles whenever f(n+2) - f(n) is at most 287 and t(n+1) was not
+held back by the 112-cycle rule. The latency seen at the client adds the
+aligner ahead of the decoder and the egress after it.
+
+Each beat carries the sideband of the block's first beat (``mode``, ``mfi``,
+``linked``, ``chain_start``), its own ``first``, ``last`` and ``row``, and the
+block's ``uncorrectable`` flag on every beat. ``o_beat_hdr_err`` and
+``o_beat_stamp`` are those of the block's first beat. ``o_corr_ones`` and
+``o_corr_zeros`` give the corrected ones and zeros of each beat in the cycle of
+the beat, and ``o_uncorrectable`` pulses with the last beat of an
+uncorrectable block. A block whose header did not decode is decoded like any
+other.
+
+Special cases:
+
+* Overrun. A frame start that follows the previous one by fewer than 124
+  cycles raises ``o_overrun`` in its cycle. Its block is passed on undecoded:
+  the output holds the hard decisions h, the block is uncorrectable and counts
+  no corrections. The block before it is decoded normally. Its tick can be
+  held back by the 112-cycle rule by at most 9 cycles, because a frame takes
+  at least 103 cycles at full line rate, and the first term of the output
+  rule absorbs this, so the blocks before and after keep their output time.
+* Loss. A loss (``i_loss``, or ``i_sync`` falling) drops the block still being
+  received. Ticks go on as a flywheel, every ``max(112, f(L) - f(L-1))``
+  cycles after the last tick, where f(L) is the last frame start before the
+  loss, so the blocks received before the loss are decoded and leave at their
+  normal time. Every flywheel tick that finds no complete block raises
+  ``o_lof_frame``, from the first block after a reset on. The next frame start
+  ends the flywheel. If no block is left in the decoder at that point, the
+  period timer starts afresh and the new blocks have the normal latency.
+  Otherwise the 112-cycle rule applies to the next tick.
+* Mode change. The SD build has a single mode, so the decoder never sees a
+  mode change. It does not read ``mode`` and passes it on with the block.
+  Drain frames, if a far end sends them, are blocks like any other.
+* Reset. While ``i_rst_n`` is low or ``i_srst`` is high, every block in the
+  decoder is dropped and ``o_beat_valid`` is low from the next cycle. A beat
+  in the first cycle after the release is taken, and the first block after
+  the release leaves at the normal time.
+* A block whose beats stop before its last beat is dropped when the next
+  first beat arrives. A block that completes while an earlier complete block
+  still waits for its tick replaces that block, which is then dropped.
+
 Information bits
 ~~~~~~~~~~~~~~~~
 
@@ -1054,8 +1163,11 @@ arrives, the drain blocks of the old mode that are still in the window are
 discarded without output, and the periods of the new mode start with that
 block. The last period of the old mode ends in cycle c(n) + D_P, where n is
 the first frame of the new mode, and only old blocks whose output starts
-before that cycle leave the window. W and the passes values held by ``STATUS.RX_CFG_WAIT`` apply at this
-point, and also when the window is empty after a loss or an RX soft reset.
+before that cycle leave the window. The decoder learns of the change from the
+decoded header of frame n, so a gap in the line between that header and the
+rest of the block does not move the end of the old window. W and the passes
+values held by ``STATUS.RX_CFG_WAIT`` apply at this point, and also when the
+window is empty after a loss or an RX soft reset.
 
 Output, latency and loss
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1087,6 +1199,14 @@ the state after every decode of the periods before. A pair that does not exist
 is not checked. An uncorrectable block counts in ``CNT_UNCORR`` and its client
 words carry ``o_rx_tuser``. A block that leaves the window without output
 (after a mode change) is neither counted nor checked.
+
+The ``bip8`` field of an output block is compared with the BIP-8 of the block
+output before it only when the two blocks form a pair, as defined under
+Window, and neither had a header error. The block that opens a window has no
+pair with the block before it, even when the headers continue one chain. After
+a loss, the blocks that arrive before the window has emptied are not output,
+and the comparison starts again with the second block of the new window. Drain
+blocks that are output are compared with each other like any other blocks.
 
 Registers
 ---------
@@ -1275,6 +1395,14 @@ and write-only registers. Reserved bits read 0.
    * - 15
      - ``RX_WORDS``
      - client words delivered
+
+The SD build has no decoding window. ``RX_CFG.WINDOW`` and ``RX_PASSES`` keep
+what is written and read back as in the HD build, but they have no effect. A
+receive set is checked only against the ranges of the configuration limit
+(``WINDOW`` from 5 to 8 and every passes value at least 1), because the SD
+build has no engine count. ``STATUS.RX_CFG_WAIT`` and ``CNT_DECODE_DROP`` read
+0. ``CNT_SD_OVERRUN`` and ``IRQ_STATUS.SD_OVERRUN`` are driven only in the SD
+build, and there ``STATUS.TX_MODE`` reads the SD mode (1) from reset.
 
 Shadow and commit
 ~~~~~~~~~~~~~~~~~
