@@ -1,34 +1,66 @@
 Known issues
 ============
 
-Each line is a feature not built yet, a missed target, a test that fails, or
-a weakness found by a review, a probe or by reasoning. Tests listed here run
-in ``make test`` and are named in ``dv/tests/known_failures.txt``, so their
-failure does not fail the run.
+Each line is a feature not built or not run yet, a missed target, a test that
+fails, or a weakness found by a review, a probe or by reasoning. Tests listed
+here run in ``make test`` or in the outside-CI targets named below, and the
+failing ones are named in ``dv/tests/known_failures.txt``, so their failure
+does not fail the run.
 
-Features not built yet
-----------------------
+Not built or not run yet
+------------------------
 
-* The SD build (``msn_fec_sd``) has no top level. The SD encoder and the
-  Chase-Pyndiah engine exist with unit testbenches, and the decoder algorithm
-  is specified bit for bit with its reference model, but the soft block
-  buffers, the two-block schedule, the output buffer, the overrun rule and
-  the SD top are not built. The shared units have not been run with the SD
-  parameters.
-* ``CNT_SD_OVERRUN`` is not driven, because the SD decoder is not built.
-* The five decoder tests that need 64 engines (``dec_dr1_256_4``,
-  ``dec_dr5_320_3`` with the stored-syndrome checker, ``dec_dr2_flight``,
-  ``dec_dr2_same``, ``dec_miscorrect``) are in ``dv/tests/tests64.txt`` and
-  run with ``make test64``, outside CI. They have not been run: the 64-engine
-  testbench build was stopped twice by the memory limit while other builds
-  ran, and it needs more than 5.5 GB in Verilator alone.
-* The issue-rate tests of the full array (every mode at two passes with 64
-  engines, the configuration limit at its boundary for every m, latency per
-  mode against (W+1) T + 256) are not written.
-* No top-level test runs PRBS31 end to end through the checker, and no test
-  sets ``WINDOW`` to 8 at the top level.
+* The SD top-level tests (``dv/tests/tests_sd.txt``, ten tests run by
+  ``make test-sd``) are written but have never run against the SD top with its
+  decoder. A Verilator build of the SD top or of the SD decoder testbench gives
+  about 350 MB of C++ and took 40 minutes or more at ``-O0`` on a loaded
+  machine, and the builds of this round were stopped by the memory limit. The
+  tests ran only against a pass-through stand-in for the decoder, where
+  ``sd_regs_reset``, ``sd_lock`` and two clean loopbacks at 199.7 Gb/s passed.
+  So the SD throughput, the end-to-end SD latency against 3 T + 256, lock on
+  the soft line, overrun, loss and relock and the RX soft reset of the SD build
+  are not measured.
+* The SD decoder testbench (``tb_msn_sd_decoder``) passed seeds 1 to 3 when
+  built by hand with the flags of its make rule. It runs in ``make test-sd``,
+  outside CI, for the build time above.
+* The Verilator ``-Wall`` lint of ``msn_sd_decoder`` and ``msn_fec_sd``
+  (``make lint-sd``) has not completed: it ran for more than 20 minutes and
+  was stopped. ``make lint`` runs slang on the SD top, which is clean. The
+  Yosys elaboration of the SD top (``make elab-sd``) has not been run. Each
+  SD decoder unit on its own is clean in Verilator lint, and the buffers,
+  schedule and output units in Yosys elaboration.
+* The SD decoder units have no rows in the mutant table yet, because their
+  tests are outside CI.
+* The 64-engine tests in ``dv/tests/tests64.txt`` run with ``make test64``,
+  outside CI, because the 64-engine testbench build needs more than 5.5 GB in
+  Verilator alone. They are the five decoder corner cases (DR-1, DR-5 with the
+  stored-syndrome checker, the two DR-2 cases, the miscorrection into the
+  outgoing block), the configuration limit at its boundary for every m, the
+  interrupt test with ``RX_CFG_APPLIED``, PRBS31 end to end, and the rate and
+  latency of all 15 HD modes at W = 7 with two passes.
+* No receive configuration is legal at 16 engines for any m (m = 256 needs
+  5,120 against 4,096 at W = 5 with one pass, and the limit covers all five
+  m together). ``rx_cfg_limit`` in ``make test`` therefore checks only the
+  rejecting side, and the accepting side, the PRBS31 checker and
+  ``RX_CFG_APPLIED`` can only be tested at 64 engines.
+* The new top-level tests of the monitoring and register functions
+  (``irq``, ``tx_commit_frame``, ``cnt_snapshot``, ``rst_loopback``,
+  ``rx_cfg_limit``, ``prbs_e2e_*``, ``rx_rate_*``) were developed on a
+  32-engine build. The receive shadow commit under traffic is not tested, and
+  a transmit commit in the exact cycle of a frame boundary is not pinned
+  (commits within a few cycles of a boundary are skipped by the test).
+* ``CNT_LOF_FRAMES`` is not predicted by the decoder model. ``check_dec``
+  compares the other receive counters.
+* The syndrome store and the window have no synthesis figures at product
+  size (the store was stopped by the memory limit at 5.3 GB, the window
+  configuration with its planes as black boxes has not run), and the full HD
+  top has not been synthesized. The engine array was timed by hand with the
+  engine as an OpenSTA timing model, not through ``make synth``.
+* The 64-engine runs of ``tb_msn_hd_window`` (band-fill slack exactly as
+  derived) are by hand. ``make test`` builds the window testbench with 16
+  engines.
 * ``make coverage`` and ``make formal`` do not exist yet. They join once every
-  unit runs at the top level.
+  unit runs at the top level in both builds.
 
 Failing tests
 -------------
@@ -39,24 +71,18 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``dec_dr10_slip``
-     - The client words match the model, but ``CNT_BIP_ERR`` reads 19
-       against 14 from the model after the slip. Whether the RTL or the
-       model is wrong has not been settled by the specification yet.
-   * - ``dec_srst``
-     - After the RX soft reset the first block (mfi 16) differs from the
-       model: the RTL gives other words, marked with ``o_rx_tuser``, and one
-       client word more in all. Not analysed yet.
+   * - ``prbs_e2e_256_4`` (64 engines)
+     - The testbench's force on the decoded beat also changed the next beat.
+       The force is now released on the next clock edge and
+       ``prbs_e2e_512_2`` passes with it, but this test has not been rerun.
 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 34 rows. Two window rows (M12, M26) left it
-because their lines are gone after the window was rebanked, and six rows
-(M31 to M36) were drawn over every unit, the decoder units and the PRBS31
-checker included. Rows whose lines only moved keep their text with the new
-line number. Five rows survive, and each changes a reset value or a default
-that no port can show.
+``dv/mutants/mutants.tsv`` holds 34 rows. Rows whose lines only moved keep
+their text with the new line number, and M13 follows the deframer gearbox
+line that is now written per bit plane. Five rows survive, and each changes a
+reset value or a default that no port can show.
 
 * M21 and M22 (deframer) are waived as equivalent, with the reason in the
   table.
@@ -70,56 +96,72 @@ Weaknesses
 ----------
 
 * ``make elab`` elaborates the HD top with 16 engines (10 GB, 5 minutes).
-  With 64 engines it passed 9 GB before ``opt_expr`` ended. The engine count
-  repeats one structure, but the product size is elaborated only per unit in
-  ``make synth``, and there the engine array, the window and the syndrome
-  store did not finish either (20 minutes of elaboration, 8 GB in mapping).
-  The full-size design has not been synthesized or timed.
-* The 16-engine testbench build takes about 11 minutes at eight jobs. The
-  window's 2,048 flip banks, the syndrome store, the conflict records and the
-  encoder make up most of the generated code.
+  The engine count repeats one structure, but the product size is elaborated
+  only per unit in ``make synth``.
+* The 16-engine HD testbench build takes about 11 minutes at eight jobs on an
+  idle machine, and over an hour at two jobs beside other builds.
+* The engine array meets 450 MHz before placement with 86 ps of slack, on a
+  path from ``i_flush`` with a 30% port budget through a conflict record. The
+  top level has to check that budget.
 * The reset ``RX_PASSES`` (2, 2, 3, 3, 4) is above the configuration limit
-  at E = 16 for every m below 512, so the 16-engine top-level tests cut every
-  period short. The specification defines the cut and the model follows it,
-  but these runs say little about correction strength.
-* A mode change on a line with gaps, when the first beat of the new mode
-  arrives later than about c(n) + 44, is not handled: the old window's next
-  output may start. The assertion ``a_switch_before_output`` in the
-  scheduler fires in that case. A fix needs the new mode from the deframer's
-  header decode.
-* Crossings into a pair entry cleared by a chain restart are dropped at the
-  store for L_D + 2 cycles. No directed test covers it.
-* ``CNT_LOF_FRAMES`` follows the rule in the specification, but the decoder
-  model does not predict it, so ``dec_dr10_slip`` prints it without a check.
-* ``LATENCY`` relies on the egress giving the payload count one cycle after
-  ``o_block_out``.
+  at E = 16 for every m, so the 16-engine top-level tests cut every period
+  short. The specification defines the cut and the model follows it, but
+  these runs say little about correction strength.
+* A mode change on a gapped line is now switched from the header decision.
+  It can still start an old output (assertion ``a_switch_before_output``)
+  when the header of the first new frame is split over two line words with a
+  long gap between them, because the header decision itself is then late.
+  The scheduler testbench ties the header-decision inputs low, so only the
+  top-level test ``rx_mode_gap`` covers that path.
 * When t rises at one m and W + 1 or more new frames pass without two
   adjacent decoded headers, the new-mode blocks that leave the window before
   the switch are read in the old layout. A t = 3 or t = 4 codeword is also a
   t = 2 codeword, so such a block can leave as a clean old-mode block with
   wrong words and no ``o_rx_tuser``. The specification allows this outcome.
+  Marking these blocks uncorrectable needs a sticky flag in the deframer's
+  header tracker and has not been done.
+* The SD build takes the BIP pairing from the deframer's chain flag. The HD
+  build now takes it from the scheduler, and the rule after a loss has not
+  been checked in the SD build.
+* Crossings into a pair entry cleared by a chain restart are dropped at the
+  store for L_D + 2 cycles. No directed test covers it.
+* ``LATENCY`` relies on the egress giving the payload count one cycle after
+  ``o_block_out``.
 * The stored-syndrome checker stops comparing a neighbour pair when a commit
   marks it as not existing, so a flag cleared in error is caught only by the
   output comparison with the model.
-* The window output lead per m assumes the scheduler's slot order, and at
-  m = 320 the output takes 77 of the 80 cycles of a period. ``band_due_a``
-  fires if a band is late.
+* Band 0 of the window output has 0 cycles of slack in every legal
+  configuration at 64 engines, so one more cycle in the fill path fires
+  ``band_due_a``. The bound script copies the output leads and the fill
+  policy from the RTL by hand, and a 606-phase sweep showed they agree today.
+* The window flip planes use 28% of each ``fakeregfile_128x64`` macro, and
+  the SD decoder buffers 35% of theirs (640 macros). Neither has been through
+  layout.
 * The window store has no read-modify-write forwarding. It relies on the
   scheduler never touching one flip word twice within two cycles.
 * The deframer's header decision has no spare cycle before the block starts
   (guarded by an assertion), and a loss that arrives after that decision
   still lets the block through.
+* The SD decoder starts a period 24 cycles after the next frame start and
+  assumes the deframer has delivered the last beat of the block by then
+  (assertion ``a_complete_at_tick``). This has not been checked with the SD
+  deframer in a top-level run. After an overrun, frames back to back at
+  exactly 124 cycles leave about one cycle of margin before a buffer is
+  reused, and the overrun test runs at the 126.7-cycle pace only.
+* Blocks soon after lock can be uncorrectable at moderate error rates (m =
+  512, W = 7, two passes at 1e-3 for t = 3 and 2e-3 for t = 4), in the design
+  and in the model alike, so the 64-engine rate tests run at 1e-4 to 5e-4.
 * The long run covers 50,000 frames, far too few to show a false-loss
   interval like the one in DR-12 (the test plan, Long run, gives the rates),
   so the margin of ``RX_CFG.TOL`` = 6 at 2e-2 rests on the binomial estimate.
+* The counter wrap test forces the two halves of a ``msn_perf_mon`` counter
+  below 2^64, with assertions off for those cycles, because the specification
+  gives no preset. It names two registers of the module body.
 * The ASAP7 ``fakeregfile_128x64`` Verilog model in the platform is the
   single-port one, and the polarity of its enables is assumed active high.
-* The frame builder passed its unit test on only about six SD frames.
-* The SD engine is about 483,000 generic cells (16 would be about 7.7 M), and
-  it reaches 13 decodes per cycle with 16 engines only if the buffers return
-  a line to the engines within 5 cycles of its write. The buffers are not
-  designed yet. The SD scale factors were tuned on 24 to 40 blocks per
-  setting and are not checked against a published curve.
+* The SD engine is about 483,000 generic cells (16 would be about 7.7 M). The
+  SD scale factors were tuned on 24 to 40 blocks per setting and are not
+  checked against a published curve.
 * The register header test reads the RTL constants with regular expressions,
   so a restructure of ``msn_regs`` stops it with an error.
 * The encoder's stall enable reaches 59,017 flops with 839 ps of slack before

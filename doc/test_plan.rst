@@ -60,7 +60,10 @@ Unit testbenches
        software-meets-hardware table, an access in the first cycle after reset
    * - ``tb_msn_perf_mon``
      - random increments against a 64-bit reference, carries across the
-       32-bit halves, snapshot in the cycle of an increment
+       32-bit halves, snapshot in the cycle of an increment, wrap at 2^64
+       (the specification gives no preset, so both halves of every counter
+       are forced just below 2^64 with the unit's assertions off for those
+       cycles)
    * - ``tb_msn_tx_ingress``
      - order, no loss or duplication with random pops of 0 to 2 words, the
        ``o_tx_tready`` threshold, soft reset in mid-traffic and a beat in the
@@ -115,6 +118,13 @@ Unit testbenches
      - every output bit and the latency of 1,794 lines decoded by the SD
        model (real blocks at five channel qualities in all six
        half-iterations, ties, lines where no pattern decodes), gaps, resets
+   * - ``tb_msn_sd_decoder``
+     - 58 blocks per seed from the soft channel at Eb/N0 of 6.0, 4.5 and
+       3.5 dB, decoded output, uncorrectable flag and correction counts
+       against ``decode_block`` of the model, the fixed latency of every
+       block, frames 124 cycles apart and at the 126.7-cycle pace with gaps
+       inside a block, one overrun, a loss inside a block and relock, and an
+       RX soft reset under traffic (``make test-sd``, outside CI)
 
 Top-level tests
 ---------------
@@ -174,10 +184,48 @@ by ``check_tx.py``.
        the receiver switches by the recovery rules of the specification, and
        the words, ``RX_MODE`` and the counters match the receive model
        (``gen_mode_cases.py``)
+   * - ``rx_mode_gap``
+     - t changes from 2 to 4 at m = 320 with 80 idle line cycles after the
+       header of the first t = 4 frame, so its first beat arrives late; the
+       window switches from the header decision and the words match the
+       receive model
    * - ``rx_latency*``
      - the same latency for every frame of a mode (per first data slot), at
        most (W + 1) T + 256, and ``LATENCY`` equal to the measured value
-       (DR-13), at m = 512, t = 2 and m = 256, t = 4
+       (DR-13), at m = 512, t = 2 and m = 256, t = 4. The client offers
+       400 Gb/s, and the frames must carry it with ``o_tx_tready`` never low,
+       no line underrun and every word delivered without ``o_rx_tuser``
+   * - ``rx_cfg_limit_<m>``
+     - at E = 16 no receive configuration is legal, because m = 256 needs
+       5,120 bit periods at W = 5 with one pass against 4,096. The lowest set
+       is rejected before sync and, with the reset set, under traffic:
+       ``RX_CFG_REJECTED``, nothing pending, the active set unchanged over two
+       frames, and no client word lost. The accepting side runs at E = 64
+   * - ``irq``
+     - every interrupt source that a correct block can raise at E = 16 (all
+       but ``RX_CFG_APPLIED``, the PRBS bits, ``TX_UNDERRUN`` and
+       ``SD_OVERRUN``) is set while masked, drives ``o_irq`` once enabled
+       alone or among the others, survives a clear of the other bits and a
+       write without the strobe of its byte, and clears. ``o_irq`` is compared
+       with ``IRQ_STATUS`` and ``IRQ_ENABLE`` at every read. LOM comes from
+       deleting exactly one frame on the line, HDR_ERROR and UNCORRECTABLE
+       from one-frame bursts at 0.1, LOF from a burst at 0.5
+   * - ``cnt_snapshot``
+     - 24 snapshots under traffic in both directions: both halves of every
+       counter read the same twice while the live counters move, no counter
+       goes down, and the word counts move between snapshots. The high halves
+       stay 0 in a run this short, so the carry is left to
+       ``tb_msn_perf_mon``
+   * - ``tx_commit_frame``
+     - 16 commits of ``TX_OH_USER`` under traffic, each between two
+       snapshots of ``CNT_TX_FRAMES``: frame N (the count) carries the new
+       value and frame N - 1 the old one. A commit during a drain reaches the
+       second frame of the new mode, and the drain frames and the first new
+       frame carry the value committed with the mode
+   * - ``rst_loopback``
+     - ``i_rst_n`` in mid-frame on a locked loopback with traffic both ways,
+       an APB read and a client beat in the first cycles after it, relock in
+       the reset mode and delivery of every later word
 
 Decoder tests
 -------------
@@ -223,6 +271,47 @@ output.
        client beat in the first cycle after the release; the dump restarts at
        the release and the model checks everything after it
 
+Tests at 64 engines
+-------------------
+
+The receive configuration can only change through a legal commit, and at
+E = 16 none is legal. The tests that need one therefore exist only in
+``dv/tests/tests64.txt``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it checks
+   * - ``rx_cfg_limit_<m>_64``
+     - the legal set closest to the limit of m (W and the passes are
+       computed from the engine count) runs a loopback at 1e-3, decoded
+       against the model alone (``+rx_model_only``), and the sets one pass
+       above it and one block above
+       it (below W = 8) are rejected under traffic with the active set and the
+       traffic untouched
+   * - ``rx_rate_<m>_<t>``
+     - every mode at W = 7 and two passes, which all five m allow at E = 64:
+       400 Gb/s over 24 back-to-back frames with data, no FIFO overflow on
+       either side, no line stall, the fixed latency of every frame against
+       ``LATENCY`` and (W + 1) T + 256, and the output against the model at
+       1e-4 (t = 2), 3e-4 (t = 3) or 5e-4 (t = 4). At E = 32 with W = 7,
+       m = 512 at 1e-3 (t = 3) and 2e-3 (t = 4) already gave uncorrectable
+       blocks soon after lock, in the design and in the model alike
+   * - ``irq_64``
+     - ``irq`` with ``RX_CFG_APPLIED`` as well
+   * - ``prbs_e2e_<m>_<t>``
+     - PRBS31 from the transmitter through the line to the receive checker:
+       lock on a clean line with ``STATUS.PRBS_LOCK`` and a count of 0, then
+       24 single-bit flips forced on decoded beats into the egress, counted
+       exactly, then a W1C of ``PRBS_ERROR`` one cycle before, in and after
+       the cycle the bit is set (placed from the measured ``o_irq`` delay),
+       then a line burst at 0.03 long enough for 64 consecutive errored
+       words: loss of lock, ``PRBS_LOSS`` and relock. A reference checker in
+       the testbench follows the rules of the specification on every client
+       word, and ``CNT_PRBS_ERR`` must equal its count after each phase
+
 The tests at E = 64 are listed in ``dv/tests/tests64.txt`` and run with
 ``make test64``, outside CI, because their testbench build needs more memory
 than the parallel CI build leaves. ``doc/known_issues.rst`` says which have
@@ -232,6 +321,47 @@ The directed cases are error patterns kept in ``gen_cases.py``. The DR-2
 patterns were found by a seeded search over the model, and the miscorrection
 pattern is seeded random errors at 1e-2 in two blocks. At generation the
 model trace must show the rule being reached, or the case is not written.
+
+SD top level
+------------
+
+The list is ``dv/tests/tests_sd.txt`` (``make test-sd``, outside CI). The
+testbench ``tb_msn_fec_sd`` sends the transmit line over the soft AWGN channel
+of the specification (``msn_tb_sd_line``) with a valid pattern that paces the
+receive line, and ``check_sd.py`` runs the SD receive model
+(``msn_sd_rx_model.py``) on the dumped soft line and compares words,
+``o_rx_tuser`` and the counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Checks
+   * - ``sd_regs_reset``
+     - SD reset values, an HD mode rejected at commit, the user overhead
+       echoed, ``i_rst_n`` in mid-traffic
+   * - ``sd_rate_200g``
+     - 20 frames at 200 Gb/s, ``o_tx_tready`` never low, no underrun, the
+       transit time of every word bounded
+   * - ``sd_dec_5p0``, ``sd_dec_4p35``, ``sd_dec_3p0``
+     - 100 frames at each Eb/N0 (about 0, 4 and 10 in 10 blocks
+       uncorrectable in the model), bit for bit with the model, and the
+       latency fixed and within 628 cycles
+   * - ``sd_pace124``
+     - frames exactly 124 cycles apart
+   * - ``sd_lock``
+     - eight offsets with both signs, lock within three frames
+   * - ``sd_overrun``
+     - a burst at full line rate, ``CNT_SD_OVERRUN`` and the undecoded
+       blocks marked uncorrectable
+   * - ``sd_loss``
+     - a three-sample slip, loss and relock with blocks in the decoder
+   * - ``sd_srst``
+     - an RX soft reset with an APB access and a client word in the first
+       cycle after it
+
+These tests have not run against the SD decoder yet (see the known issues).
 
 Long run
 --------

@@ -5,8 +5,8 @@ Messina-FEC is a line-side forward error correction and framing block for a
 ASAP7. The HD build (`msn_fec_hd`) carries a hard-decision staircase code
 with overhead from 4.3% to 19.1% on a 1,280-bit line. The SD build
 (`msn_fec_sd`, a product code with Chase-Pyndiah decoding at 200 Gb/s) shares
-the framer and client side. Its encoder and decoder engine are built with
-their own testbenches, and its top level is not built yet.
+the framer and client side and has its own top module on a line of 640
+three-bit soft samples.
 
 ```
                  +-------------------------- msn_fec_hd ---------------------------+
@@ -22,6 +22,10 @@ their own testbenches, and its top level is not built yet.
  APB, irq   <--> | regs (shadow/commit, status, irq)   perf_mon (64-bit counters) |
                  +-----------------------------------------------------------------+
 ```
+
+The SD build has the same structure with `sd_encoder` and `sd_decoder` in place
+of the HD encoder and decoder, a 640-bit transmit line and a receive line of
+640 soft samples (1,920 bits).
 
 The interface, line format and register map are specified in
 `doc/interface.rst`. The review of the plan and the tests that cover each
@@ -63,13 +67,24 @@ Working in the HD build:
 - PRBS31 checker on the receive payload with lock and loss of lock, and a
   test that compiles `sw/msn_fec_regs.h` and compares it with the RTL's
   register map and the specification.
-- SD build units: the product-code encoder and the Chase-Pyndiah engine
-  (16 test patterns, 14-cycle pipeline, one line per cycle), both bit-exact
-  against the reference model (`doc/sd_decoder.rst`), and a bit-exact
-  decoder model with a soft AWGN channel.
 
-Not built yet: the SD block buffers, schedule and top level. `doc/known_issues.rst`
-lists these and the open weaknesses.
+In the SD build:
+
+- The product-code encoder and the Chase-Pyndiah engine (16 test patterns,
+  14-cycle pipeline, one line per cycle), both bit-exact against the reference
+  model (`doc/sd_decoder.rst`).
+- The SD decoder: three soft block buffers of 16 x 16 tiles banked on the
+  diagonal, so 16 rows or 16 columns are read per cycle with a 2-cycle
+  turnaround, two blocks decoded in alternation over six half-iterations with
+  16 engines, an output buffer, overrun handling and the block checks. Its
+  testbench matches the model bit for bit and measures 416 cycles from frame
+  start to the first decoded beat for every block.
+- The SD top level `msn_fec_sd`. The deframer carries the three bit planes of
+  the soft samples and reads the header from the sign plane, and the egress,
+  latency counter, builder and register block take the SD parameters.
+
+The SD top-level tests are written but have not run (see
+`doc/known_issues.rst`, which lists every open point and weakness).
 
 ## Running
 
@@ -80,15 +95,28 @@ galois and pytest.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the HD build and the SD units |
+| `make lint` | Verilator `-Wall` and slang on the HD build, both on the SD encoder and engine, slang on the SD top |
 | `make test` | model self-tests (pytest), unit testbenches, top-level tests with the Python checkers, the register header check |
 | `make elab` | Yosys elaboration of the HD top (16 engines) and the SD units, with checks for latches, loops, undriven and multiply driven nets |
 | `make test64` | the decoder tests that need 64 engines (outside CI) |
+| `make test-sd` | the SD decoder testbench and the SD top-level tests (outside CI) |
+| `make lint-sd`, `make elab-sd` | Verilator `-Wall` lint and Yosys elaboration of the SD top (outside CI) |
 | `make longrun` | 50,000 looped-back frames at m = 256 with the default tolerance, failing on any loss of frame (outside CI) |
 | `make mutants` | the planted-fault table `dv/mutants/mutants.tsv` against its tests |
 | `make synth`, `make pnr` | ASAP7 synthesis and layout in the OpenROAD flow (outside CI) |
 
-Top-level tests build with `ENGINES=16`. The product has 64 engines.
+Top-level tests build with `ENGINES=16`. The product has 64 engines. The SD
+decoder has 16 engines, and a Verilator build of it produces about 350 MB of
+C++ and takes 40 minutes or more at `-O0`, so its tests stay outside CI.
+
+The HD window at m = 512 holds 7.08 Mbit of SRAM in 2,368 `fakeregfile_128x64`
+macros and 274 kbit of flops, against the 2 Mbit of received bits that eight
+blocks need. It has nine block slots because the arriving block is written
+into the slot being output, and each slot is kept three times: the received
+bits stay unmodified, so corrected ones and zeros are counted exactly, and the
+row and column flips have planes of their own, banked so that every flip of a
+slot commits in one cycle while the output reads a column tile per cycle
+(`doc/hd_window.rst`, Memory budget).
 
 ## Measured results
 
@@ -104,8 +132,10 @@ Top-level tests build with `ENGINES=16`. The product has 64 engines.
 | Receive latency, fixed per mode (W = 7, 16 engines) | <= (W+1) T + 256 cycles | 1,501 cycles at m = 512, t = 2 (limit 1,895) and 422 cycles at m = 256, t = 4 (limit 666), the same for every frame, equal to `LATENCY`; other modes not measured | `make test` (`rx_latency`, `rx_latency_256_4`) |
 | HD decoded output against the model, 100 frames at three error rates | bit for bit | bit for bit, words, `o_rx_tuser` and counters, for m = 256/t = 4, 384/3 and 512/2 at 16 engines (cut periods below m = 512), uncorrectable blocks at the highest rate of each; 64-engine tests not run | `make test` (`dec_*`) |
 | Decode drop rate at the top level (DR-11), 16 engines | reported | 0 in most runs, 1 of 23,422 at m = 256 and 6e-3, 132 of 38,784 at m = 256 and 1e-2 | `make test` (`dec_*`) |
-| SD throughput | 200 Gb/s | not measured: the SD top level is not built | |
-| Clock | 450 MHz on ASAP7 | met before placement by every unit in the Synthesis table (worst slack 377 ps); the engine array, window, syndrome store and full top not synthesized | `make synth` |
+| SD throughput | 200 Gb/s | not measured: the SD top-level tests have not run | `make test-sd` (`sd_rate_200g`) |
+| SD decoder latency, frame start at the decoder to first decoded beat | fixed, within 3 T + 256 = 628 cycles end to end | 416 cycles for every block at frame spacings of 124 and 126.7 cycles, seeds 1 to 3; aligner and egress delay not measured | `make test-sd` (`tb_msn_sd_decoder`) |
+| HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` runs 16 engines; the 64-engine runs are by hand (`tb_msn_hd_window -GENGINES=64`) |
+| Clock | 450 MHz on ASAP7 | met before placement by every unit in the Synthesis tables (worst slack 86 ps, engine array); window, syndrome store and full top not synthesized | `make synth` |
 
 ## Synthesis
 
@@ -130,7 +160,7 @@ takes over an hour, half of it in the encoder.
 | `msn_rx_aligner` | 123,534 | 10,894 | 0 | 973 | `i_len_update` to `u_ctrl/target_r` | 15 | 1,382 |
 | `msn_rx_deframer` | 133,389 | 15,158 | 0 | 829 | `i_frame_pos` to `u_tracker.drain_confirmed_r` | 16 | 867 |
 | `msn_rx_egress` | 141,404 | 12,227 | 34 | 728 | `u_fifo/read_ptr_r` to bank read enable | 11 | 728 |
-| `msn_hd_engine` | 25,466 | 1,078 | 0 | 560 | `i_synd` to `u_locator/sigma2_r` | 22 | 777 |
+| `msn_hd_engine` | 25,350 | 1,038 | 0 | 560 | `i_synd` to `u_locator/sigma2_r` | 22 | 762 |
 | `msn_hd_scheduler` | 6,488 | 862 | 0 | 385 | `i_beat` to `o_ingest_clear` | 13 | 978 |
 
 Cells are standard cells. Every unit above meets 450 MHz before placement. Some
@@ -142,17 +172,59 @@ figures deserve a note:
 - The tightest internal paths are the FIFO read enables into the macros
   (`msn_tx_ingress`, `msn_rx_egress`), the header decoder result in the deframer
   (`u_hdr_decoder/o_ok`, 867 ps) and the root-to-position stage of the engine
-  (777 ps).
+  (762 ps).
 - Some handshakes pass through units combinationally. The encoder passes
   `i_coded_ready` to `o_beat_ready`, and the frame builder passes `i_head_valid`
   to `o_pop`, which goes on into the ingress queue. Added up from the unit
   reports, the longer of these chains takes about 1.1 ns, well inside the period,
   but only a top-level run checks it.
 
-The engine array, syndrome store, window and the full HD top are not in the table.
-At E = 64 the engine array was still in elaboration after 20 minutes, the window
-passed 8 GB in technology mapping, and the syndrome store and the top are larger,
-so `UNITS` leaves them out. They run when named in `UNITS`.
+### HD units at product size
+
+The whole HD build does not fit in the 24 GB of the build machine, so every unit
+is synthesized at product size on its own. A unit that is too large for one
+Yosys run is built from its distinct submodules. `syn/Makefile` lists them for
+each unit (`BLACKBOXES_<unit>`). Each one is synthesized once as a unit of its
+own and kept as a black box in the parent, and the parent is timed with their
+netlists linked in, so every path through their ports is checked. Cells and
+flops of a parent include every instance of its black boxes. The RAM wrapper
+maps to `fakeregfile_128x64` under `MSN_ASAP7_MACROS`, and the flow keeps these
+macros as black boxes with their liberty timing.
+
+These units are left out of the default `UNITS` because of their run time and
+memory. They are run by name, for example `make synth UNITS=msn_hd_engine_array`,
+which builds the black boxes first. Run time and peak memory are those of the
+Yosys step on a shared machine, so the times are pessimistic.
+
+| Unit | Black boxes | Cells | Flops | Macros | Worst slack (ps) | Worst path | Yosys time | Yosys peak memory |
+|---|---|---:|---:|---:|---:|---|---:|---:|
+| `msn_hd_conflict_record` | none | 83,818 | 0 | 0 | 894 | `i_valid` to `o_record`, 30 levels | 23 min | 1.3 GB |
+| `msn_hd_engine_array` | `msn_hd_engine`, `msn_hd_conflict_record` | 3,038,074 | 113,026 | 0 | 86 | `i_flush` to `record_r` of age 2, 34 levels (register to register 682) | 13 min | 3.0 GB |
+| `msn_hd_syndrome_store` | none | | | | | not completed | | over 5.3 GB |
+| `msn_hd_window` | `msn_hd_window_plane`, `msn_hd_window_band`, `msn_hd_window_out` | | | | | not run | | |
+
+Notes on these units:
+
+- The conflict record is combinational. It sits between registers of the array,
+  so its own run gives its ports no budget, and its slack is the period minus
+  its delay of 1,326 ps. The array times it again from register to register.
+- The engine enters the array with a tag of 4 bits, the width of a pair index,
+  so it is synthesized with `TAG_W = 4`, and its row in the first table is that
+  run (2 minutes, 0.3 GB).
+- The array shell alone has 158,404 cells and 46,594 flops, and the rest are its
+  64 engines and 15 conflict records. Two runs of the shell spent over 10 minutes
+  each in the SAT-based sharing pass without finishing, so the shell is
+  synthesized flat without it (`FLOW_ARGS_msn_hd_engine_array`). It was timed with the 15 record netlists
+  linked in and the engine as an OpenSTA timing model of its own netlist
+  (`write_timing_model`), because the run with all 64 engine netlists did not
+  fit in the time available. The worst path is the flush input, with its 30%
+  port budget, through a conflict record.
+- The syndrome store was stopped by the kernel out-of-memory killer at 5.3 GB in
+  the SAT-based sharing pass, while other builds held most of the memory. It has
+  no figures yet.
+- The window is listed with its plane, band and output submodules as black
+  boxes. Their default parameters are the product values. It has not been run
+  in that form.
 
 ## Notes
 
