@@ -43,12 +43,14 @@ Not built or not run yet
   m together). ``rx_cfg_limit`` in ``make test`` therefore checks only the
   rejecting side, and the accepting side, the PRBS31 checker and
   ``RX_CFG_APPLIED`` can only be tested at 64 engines.
-* The new top-level tests of the monitoring and register functions
-  (``irq``, ``tx_commit_frame``, ``cnt_snapshot``, ``rst_loopback``,
-  ``rx_cfg_limit``, ``prbs_e2e_*``, ``rx_rate_*``) were developed on a
-  32-engine build. The receive shadow commit under traffic is not tested, and
-  a transmit commit in the exact cycle of a frame boundary is not pinned
-  (commits within a few cycles of a boundary are skipped by the test).
+* The top-level tests of the monitoring and register functions in
+  ``make test`` (``irq``, ``tx_commit_frame``, ``cnt_snapshot``,
+  ``rst_loopback``, ``rx_cfg_limit_*``) pass at 16 engines. Their 64-engine
+  forms, ``prbs_e2e_*`` and ``rx_rate_*`` ran only on a 32-engine build while
+  they were written. The receive shadow commit under traffic is not tested, a
+  transmit commit in the exact cycle of a frame boundary is not pinned
+  (commits within a few cycles of a boundary are skipped by the test), and the
+  reset tests run in the HD build only.
 * ``CNT_LOF_FRAMES`` is not predicted by the decoder model. ``check_dec``
   compares the other receive counters.
 * The syndrome store and the window have no synthesis figures at product
