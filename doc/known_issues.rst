@@ -33,11 +33,10 @@ Not built or not run yet
   tests are outside CI.
 * The 64-engine tests in ``dv/tests/tests64.txt`` run with ``make test64``,
   outside CI, because the 64-engine testbench build needs more than 5.5 GB in
-  Verilator alone. They are the five decoder corner cases (DR-1, DR-5 with the
-  stored-syndrome checker, the two DR-2 cases, the miscorrection into the
-  outgoing block), the configuration limit at its boundary for every m, the
-  interrupt test with ``RX_CFG_APPLIED``, PRBS31 end to end, and the rate and
-  latency of all 15 HD modes at W = 7 with two passes.
+  Verilator alone and its C++ took 50 minutes on three jobs. All 28 passed
+  once on a build of this state: the five decoder corner cases, the
+  configuration limit for every m, ``irq_64``, both ``prbs_e2e_*`` and the
+  rate and latency of all 15 modes.
 * No receive configuration is legal at 16 engines for any m (m = 256 needs
   5,120 against 4,096 at W = 5 with one pass, and the limit covers all five
   m together). ``rx_cfg_limit`` in ``make test`` therefore checks only the
@@ -67,16 +66,8 @@ Not built or not run yet
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test
-     - Reason
-   * - ``prbs_e2e_256_4`` (64 engines)
-     - The testbench's force on the decoded beat also changed the next beat.
-       The force is now released on the next clock edge and
-       ``prbs_e2e_512_2`` passes with it, but this test has not been rerun.
+None. ``prbs_e2e_256_4`` passed on the 64-engine build after its testbench
+fix and left ``dv/tests/known_failures.txt``.
 
 Mutants
 -------
@@ -150,6 +141,10 @@ Weaknesses
   deframer in a top-level run. After an overrun, frames back to back at
   exactly 124 cycles leave about one cycle of margin before a buffer is
   reused, and the overrun test runs at the 126.7-cycle pace only.
+* The DR-1 stress test (m = 256, W = 5, three passes at 6e-3) drops 46% of
+  its decodes by the conflict rule and still matches the model bit for bit.
+  The rule keeps the output exact, but at that load most repeated decodes
+  are lost.
 * Blocks soon after lock can be uncorrectable at moderate error rates (m =
   512, W = 7, two passes at 1e-3 for t = 3 and 2e-3 for t = 4), in the design
   and in the model alike, so the 64-engine rate tests run at 1e-4 to 5e-4.

@@ -129,13 +129,33 @@ slot commits in one cycle while the output reads a column tile per cycle
 | No false loss of frame, `RX_CFG.TOL` = 6, m = 256 | none | 0 losses in 50,000 frames at a BER of 1e-4 and at 2e-2 | `make longrun` |
 | Decode drop rate of the conflict rule (DR-11), engine array unit test | reported | 0 of 7,116 decodes with positions in pass order, 27% in a random slot order that reissues recent slots | `make test` (`tb_msn_hd_engine_array`) |
 | HD engine latency | L_D <= 16 cycles issue to commit | engine 10 cycles | `make test` (`tb_msn_hd_engine`) |
-| Receive latency, fixed per mode (W = 7, 16 engines) | <= (W+1) T + 256 cycles | 1,501 cycles at m = 512, t = 2 (limit 1,895) and 422 cycles at m = 256, t = 4 (limit 666), the same for every frame, equal to `LATENCY`; other modes not measured | `make test` (`rx_latency`, `rx_latency_256_4`) |
-| HD decoded output against the model, 100 frames at three error rates | bit for bit | bit for bit, words, `o_rx_tuser` and counters, for m = 256/t = 4, 384/3 and 512/2 at 16 engines (cut periods below m = 512), uncorrectable blocks at the highest rate of each; 64-engine tests not run | `make test` (`dec_*`) |
+| Receive latency, fixed per mode (W = 7, 16 engines) | <= (W+1) T + 256 cycles | 1,501 cycles at m = 512, t = 2 (limit 1,895) and 422 cycles at m = 256, t = 4 (limit 666), the same for every frame, equal to `LATENCY`; every mode at 64 engines in the latency table below | `make test` (`rx_latency`, `rx_latency_256_4`) |
+| HD decoded output against the model, 100 frames at three error rates | bit for bit | bit for bit, words, `o_rx_tuser` and counters, for m = 256/t = 4, 384/3 and 512/2 at 16 engines (cut periods below m = 512), uncorrectable blocks at the highest rate of each | `make test` (`dec_*`) |
 | Decode drop rate at the top level (DR-11), 16 engines | reported | 0 in most runs, 1 of 23,422 at m = 256 and 6e-3, 132 of 38,784 at m = 256 and 1e-2 | `make test` (`dec_*`) |
+| HD rate and latency at 64 engines, all 15 modes, W = 7, two passes | 400 Gb/s, no FIFO overflow, no line stall, fixed latency <= (W+1) T + 256 | 400 Gb/s in every mode, `o_tx_tready` never low, no underrun, words bit for bit with the model, latency per mode in the table below | `make test64` (`rx_rate_*`) |
+| Decoder corner cases at 64 engines (DR-1, DR-2 twice, DR-5 with the stored-syndrome checker, miscorrection into the outgoing block) | bit for bit with the model | bit for bit; drop rate 46% at m = 256, W = 5, 3 passes, 6e-3 (DR-1 stress) and 1.9% at m = 320, W = 5, 4 passes, 4e-3 | `make test64` (`dec_dr*`, `dec_miscorrect`) |
+| Configuration limit at 64 engines, every m | the set at the limit runs, one step above is rejected | as required, traffic and active set untouched by the rejected commit | `make test64` (`rx_cfg_limit_*_64`) |
 | SD throughput | 200 Gb/s | not measured: the SD top-level tests have not run | `make test-sd` (`sd_rate_200g`) |
 | SD decoder latency, frame start at the decoder to first decoded beat | fixed, within 3 T + 256 = 628 cycles end to end | 416 cycles for every block at frame spacings of 124 and 126.7 cycles, seeds 1 to 3; aligner and egress delay not measured | `make test-sd` (`tb_msn_sd_decoder`) |
 | HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` runs 16 engines; the 64-engine runs are by hand (`tb_msn_hd_window -GENGINES=64`) |
 | Clock | 450 MHz on ASAP7 | met before placement by every unit in the Synthesis tables (worst slack 86 ps, engine array); window, syndrome store and full top not synthesized | `make synth` |
+
+### HD latency per mode
+
+Measured by `make test64` (`rx_rate_*`) at 64 engines, W = 7 and two passes,
+from the line word holding frame bit 128 to the first client word, on every
+frame of 24. The value is the same for every frame with the same first data
+slot and differs by one cycle between slots, so the range is given. `LATENCY`
+read back equal to the measured value.
+
+| m | t | W | passes | cycles | limit (W+1) T + 256 |
+|---|---|---|---|---|---|
+| 256 | 2, 3 | 7 | 2 | 421 to 423 | 666 |
+| 256 | 4 | 7 | 2 | 421 to 424 | 666 |
+| 320 | 2, 3, 4 | 7 | 2 | 626 to 628 | 896 |
+| 384 | 2, 3, 4 | 7 | 2 | 871 to 872 | 1,178 |
+| 448 | 2, 3, 4 | 7 | 2 | 1,166 to 1,167 | 1,511 |
+| 512 | 2, 3, 4 | 7 | 2 | 1,500 to 1,501 | 1,895 |
 
 ## Synthesis
 
