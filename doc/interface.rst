@@ -1086,15 +1086,63 @@ A commit of a flip at bit b toggles b, updates the syndrome of the component
 that found it and the syndrome of the crossing component (row-half flips of
 pair k cross into pair k+1, column-half flips into pair k-1).
 
-Each decode in flight records the positions that commits flip in its own
-component from its read cycle, inclusive, up to its commit cycle, whether they
-come from a crossing decode or from an earlier decode of the same component.
-It keeps two positions. At its commit the decode is dropped whole when one of
-its own positions is among the recorded ones or when more than two were
-recorded. Only a decode that succeeds with at least one position can be
-dropped, and its positions are those the engine found, before any discard.
-Every committed flip in its component is one recording, so a bit flipped twice
-in flight counts twice. Dropped decodes count in ``CNT_DECODE_DROP``.
+Each decode in flight keeps a record of the flips that are committed in its
+own component from its read cycle, inclusive, up to its commit cycle,
+exclusive. They can come from a crossing decode or from an earlier decode of
+the same component. Every committed flip is one recording, so a bit that is
+flipped twice in flight is recorded twice, and a flip that a decode does not
+commit is not recorded anywhere. Two commits in one cycle never touch the same
+bit, so the recordings of one cycle are distinct positions. The record holds
+the number of recordings, saturating at three, and the positions of the first
+two.
+
+At its commit the decode compares the record with its own positions, which
+are the positions that the engine found before any discard. A position
+recorded exactly once has changed in flight. A position recorded twice has
+been flipped and flipped back, so it is unchanged and the decode treats that
+bit as not flipped. The outcome is one of the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Recordings
+     - Condition
+     - Committed
+   * - none
+     -
+     - every own position
+   * - one, at r
+     - r is an own position
+     - every own position except r
+   * - one, at r
+     - r is not an own position
+     - nothing (dropped)
+   * - two, at r1 and r2 != r1
+     - r1 and r2 are own positions
+     - every own position except r1 and r2
+   * - two, at r1 and r2 != r1
+     - r1 or r2 is not an own position
+     - nothing (dropped)
+   * - two, both at r
+     -
+     - every own position, r included when it is one
+   * - three or more
+     -
+     - nothing (dropped)
+
+A decode whose changed positions are all its own has been overtaken by
+commits that agree with it. Its remaining flips take the component to exactly
+the codeword that the engine found, and the stored syndromes see exactly the
+flips that were committed. A doubly recorded position does not count as
+agreement. A third recording after a double drops the decode, because the
+record no longer holds the third position. The pair 1 discard then removes
+the column-half positions from what is committed.
+
+A decode counts in ``CNT_DECODE_DROP`` when it is dropped and the engine found
+at least one position for it. A decode that commits only part of its
+positions, or none of them because all were overtaken, is not a drop. A
+decode that fails or finds no position commits nothing and is never counted.
 
 Configuration limit
 ~~~~~~~~~~~~~~~~~~~
