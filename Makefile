@@ -2,7 +2,7 @@ SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
-ENGINES ?= 16
+ENGINES ?= 64
 
 HD_F := rtl/msn_fec_hd.f
 HD_TOP := msn_fec_hd
@@ -21,7 +21,7 @@ SD_UNIT_TESTS := tb_msn_sd_encoder tb_msn_sd_engine
 SD_ONLY_TESTS := tb_msn_sd_decoder
 UNIT_TESTS := $(filter-out $(SD_UNIT_TESTS) $(SD_ONLY_TESTS),$(basename $(notdir $(wildcard dv/tb/unit/tb_*.sv))))
 
-.PHONY: all lint elab test unit top test64 lint-sd elab-sd test-sd top-sd regs-header longrun model mutants mutants-draw synth pnr clean
+.PHONY: all lint elab test unit top lint-sd elab-sd test-sd top-sd regs-header longrun model mutants mutants-draw synth pnr clean
 
 all: lint test elab
 
@@ -45,7 +45,7 @@ lint-sd:
 # ELABORATION CHECKS
 # The HD top elaborates with 16 engines, which takes 10 GB and 5 minutes. With 64 it passed 9 GB before
 # the end of opt_expr. The engine count repeats one structure, so the checks see every kind of net.
-ELAB_ENGINES ?= 16
+ELAB_ENGINES ?= 64
 
 elab:
 	mkdir -p $(BUILD)/elab
@@ -122,12 +122,6 @@ $(BUILD)/unit/%/run.ok: dv/tb/unit/%.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F)
 top: $(BUILD)/top/Vtb_msn_fec_hd $(BUILD)/cases/done
 	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top --cases $(BUILD)/cases --jobs $(JOBS) dv/tests/tests.txt
 
-# Tests that need 64 engines, outside CI: the build needs more than 5.5 GB in Verilator alone and was
-# stopped by the memory limit when it ran beside the other builds.
-test64: $(BUILD)/top/Vtb_msn_fec_hd $(BUILD)/top64/Vtb_msn_fec_hd $(BUILD)/cases/done
-	$(PYTHON) dv/run_tests.py --sim $< --sim64 $(BUILD)/top64/Vtb_msn_fec_hd --build $(BUILD)/top64 \
-	  --cases $(BUILD)/cases --jobs 2 dv/tests/tests64.txt
-
 # Receive cases too large to commit
 $(BUILD)/cases/done: dv/model/gen_cases.py dv/model/msn_model.py dv/model/msn_hd_decoder_model.py
 	mkdir -p $(BUILD)/cases
@@ -139,10 +133,6 @@ TB_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh) $(HD_F) dv/
 $(BUILD)/top/Vtb_msn_fec_hd: $(TB_SOURCES)
 	mkdir -p $(BUILD)/top
 	$(VERILATOR_SIM) -f $(HD_F) -f dv/tb/tb.f --top-module tb_msn_fec_hd -GENGINES=$(ENGINES) -Mdir $(BUILD)/top > $(BUILD)/top/build.log
-
-$(BUILD)/top64/Vtb_msn_fec_hd: $(TB_SOURCES)
-	mkdir -p $(BUILD)/top64
-	$(VERILATOR_SIM) -f $(HD_F) -f dv/tb/tb.f --top-module tb_msn_fec_hd -GENGINES=64 -Mdir $(BUILD)/top64 > $(BUILD)/top64/build.log
 
 # SD TOP LEVEL
 SD_TB_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh) $(SD_F) dv/tb/tb_sd.f

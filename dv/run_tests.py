@@ -30,20 +30,13 @@ def load_known(path):
     return known
 
 
-def engines_of(test):
-    return next((int(arg.split("=", 1)[1]) for arg in test[3] if arg.startswith("+engines=")),
-                None)
-
-
-def run_test(test, sims, build, cases):
+def run_test(test, sim, build, cases):
     name, _, checks, plusargs = test
     plusargs = [arg.replace("{cases}", str(cases)) for arg in plusargs]
     out = build / name
     out.mkdir(parents=True, exist_ok=True)
     start = time.time()
-    sim = sims.get(engines_of(test))
-    if sim is None:
-        return name, False, f"no simulator built with {engines_of(test)} engines", 0.0
+    # a test that names +engines=N is stopped by the testbench on a build with another count
     cmd = [str(sim), "+verilator+rand+reset+2", f"+dump={out}"] + plusargs
     seed = next((arg.split("=", 1)[1] for arg in plusargs if arg.startswith("+seed=")), "1")
     cmd.insert(2, f"+verilator+seed+{seed}")
@@ -83,7 +76,6 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tests")
     parser.add_argument("--sim", required=True)
-    parser.add_argument("--sim64", help="build with 64 engines, for the tests with +engines=64")
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--only", nargs="*")
@@ -97,11 +89,9 @@ def main():
         sys.exit(1)
     known = load_known(args.known)
     build = Path(args.build).resolve()
-    sims = {None: Path(args.sim).resolve()}
-    if args.sim64:
-        sims[64] = Path(args.sim64).resolve()
+    sim = Path(args.sim).resolve()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda test: run_test(test, sims, build, Path(args.cases).resolve()),
+        results = list(pool.map(lambda test: run_test(test, sim, build, Path(args.cases).resolve()),
                                 tests))
 
     passed = failed = known_failed = 0
