@@ -944,7 +944,9 @@ every beat, as in a normal switch, and the decoder treats the blocks of the old
 mode still in its window as drain blocks: they are discarded without output.
 The frames from the end of the countdown up to that frame count as header
 errors and carry the predicted mode, index and chain, so a new-mode block that
-has left the window before the switch is output as a block of the old mode.
+has left the window before the switch is output as a block of the old mode. It
+is marked uncorrectable, as every block with a header error is (HD decoder,
+Output, latency and loss).
 The second rule also recovers from a far-end restart into another t at the
 same m.
 
@@ -1038,6 +1040,15 @@ counts twice, and its block starts a new pairing.
 
 A header is decoded and counted once its 128 bits have been received, whether
 or not the rest of its frame follows.
+
+A loss is declared at the alignment word of a frame, which ends before its
+header, so the loss always comes before that frame's header decision. The
+frame at which the loss is declared delivers no block. Its header is neither
+decoded nor counted, no beat of its block reaches the decoder, and it adds
+nothing to ``CNT_UNCORR``, ``CNT_CORR_ONES`` or ``CNT_CORR_ZEROS``. The frame
+before it was received in sync, and its block is delivered whole, with its
+own marking and counts, although its last bits leave the deframer after the
+loss.
 
 HD decoder
 ----------
@@ -1209,20 +1220,31 @@ the first window after a reset or an RX soft reset adds none.
 A mode change starts an empty window. When the first block of the new mode
 arrives, the drain blocks of the old mode that are still in the window are
 discarded without output, and the periods of the new mode start with that
-block. The last period of the old mode ends in cycle c(n) + D_P, where n is
-the first frame of the new mode, and only old blocks whose output starts
-before that cycle leave the window. The decoder learns of the change from the
-decoded header of frame n, so a gap in the line between that header and the
-rest of the block does not move the end of the old window. W and the passes
+block. Let n be the first frame of the new mode and h(n) the cycle in which
+the line word holding header bit 127 of frame n is accepted. The decoder has
+the header decision of frame n from cycle h(n) + D_H with D_H = 13. The last
+period of the old mode ends in cycle E(n) = max(c(n) + D_P, h(n) + D_H). Slots
+of the old mode issue only in cycles before E(n), and only old blocks whose
+output starts before E(n) leave the window. A gap in the line between the
+header of frame n and the rest of its block does not move E(n). A gap inside
+the header moves it later, and the slots of the old mode that issue after
+c(n) + D_P then decode only blocks that are discarded, although their drops
+still count in ``CNT_DECODE_DROP``. With a continuous line h(n) is at most
+c(n) + 1, so E(n) = c(n) + D_P. W and the passes
 values held by ``STATUS.RX_CFG_WAIT`` apply at this point, and also when the
 window is empty after a loss or an RX soft reset.
 
 Output, latency and loss
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Output of block b starts in cycle ``max(c(b) + ceil(W * T), c(b+W)) + OFFSET``
-with OFFSET = 44, where T = (128 + m^2) / 1280 and c(b+W) stands for
-P(b+W-1) - D_P when that period is a flywheel period. Block b was last written
+Output of block b starts in cycle
+``max(c(b) + ceil(W * T) + OFFSET, c(b+W) + OFFSET, h(b+W) + D_H)``
+with OFFSET = 44, where T = (128 + m^2) / 1280 and h and D_H are as under
+Schedule. When period b+W-1 is a flywheel period, c(b+W) stands for
+P(b+W-1) - D_P and the third term is dropped. The third term holds the output
+until the header decision of frame b+W is known, so that a mode change can
+still discard the block. It is the larger one only when a gap in the line
+splits the header of frame b+W. Block b was last written
 by the decodes of period b+W-2, whose commits have all landed by then. With a
 continuous line the first term is the larger one, so the latency from line
 input to client output is fixed per mode and the same for every error pattern
@@ -1244,7 +1266,12 @@ which it is block 0, any row component of its own pair or any column
 component of the pair it forms with block b+1 has a nonzero syndrome. A
 syndrome is nonzero when any of S_1 to S_(2t-1) or P is nonzero. That is
 the state after every decode of the periods before. A pair that does not exist
-is not checked. An uncorrectable block counts in ``CNT_UNCORR`` and its client
+is not checked. A block whose own header was a header error (counted in
+``CNT_HDR_ERR``) is uncorrectable as well, whatever its syndromes. Its mode
+is only predicted, and after a t change at one m that the receiver has not
+taken yet, a block of the new t read in the old layout can show zero
+syndromes, because a codeword of a larger t is also a codeword of a smaller
+one. An uncorrectable block counts once in ``CNT_UNCORR`` and its client
 words carry ``o_rx_tuser``. A block that leaves the window without output
 (after a mode change) is neither counted nor checked.
 
