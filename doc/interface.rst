@@ -1150,6 +1150,11 @@ agreement. A third recording after a double drops the decode, because the
 record no longer holds the third position. The pair 1 discard then removes
 the column-half positions from what is committed.
 
+In operation a record never holds one position twice. A decode never commits
+a position that its record holds as changed, so two commits of one bit are at
+least L_D + 1 cycles apart, and a window of L_D cycles sees at most one of
+them. The outcome for a double is specified all the same.
+
 A decode counts in ``CNT_DECODE_DROP`` when it is dropped and the engine found
 at least one position for it. A decode that commits only part of its
 positions, or none of them because all were overtaken, is not a drop. A
