@@ -183,7 +183,17 @@ def main(argv=None) -> int:
                                                         with_user=True)
     cfg = dm.DecoderConfig.from_registers(int(end["rx_active"]), int(end["rx_passes_active"]),
                                           int(end["engines"]))
-    result = dm.run(line_words, line_cycles, cfg, capture=True)
+    # a test that commits receive sets under traffic lists them, with the set before the first
+    commits = []
+    if "rx_commits" in end:
+        cfg = dm.DecoderConfig.from_registers(int(end["rx_initial_active"]),
+                                              int(end["rx_initial_passes"]), int(end["engines"]))
+        for n in range(int(end["rx_commits"])):
+            commits.append((int(end[f"rx_commit{n}_cycle"]), dm.DecoderConfig.from_registers(
+                int(end[f"rx_commit{n}_cfg"]), int(end[f"rx_commit{n}_passes"]),
+                int(end["engines"]))))
+    result = dm.run(line_words, line_cycles, cfg, capture=True,
+                    until=int(end["snapshot_cycle"]), commits=commits)
     model_time = time.time() - start
     mismatches, stats = dm.verify_captures(result.captures, args.galois)
     galois_time = time.time() - start - model_time
@@ -200,6 +210,14 @@ def main(argv=None) -> int:
     drops = result.counters["decode_drop"]
     rate = f"{drops / stats['decodes']:.2e}" if stats["decodes"] else "-"
     print(f"decode drop rate (DR-11): {drops} / {stats['decodes']} = {rate}")
+    kinds = {}
+    for log in result.logs:
+        for _, dec, _ in log.conflicts:
+            for kind in dm.conflict_cases(dec):
+                kinds[kind] = kinds.get(kind, 0) + 1
+    partials = sum(len(log.partials) for log in result.logs)
+    print(f"conflicts: {', '.join(f'{k} {kinds.get(k, 0)}' for k in dm.CONFLICT_CASES)}, "
+          f"{partials} decodes committed in part or overtaken")
     print(f"model {model_time:.1f} s, galois check {galois_time:.1f} s")
     for note in result.notes:
         print(f"note: {note}")

@@ -61,6 +61,7 @@ class Case:
     engines: int = 0  # decoder case: expected output from the decoder model at E engines
     event: object = None  # decoder case: trace check that the pattern reaches its rule
     exact: bool = True  # decoder case: every unmarked block is output as sent
+    unsent: tuple = ()  # decoder case: traffic frames that must not be output
 
 
 # ERROR PATTERNS
@@ -129,6 +130,39 @@ def case_loss5() -> Case:
                        "errors and bad words 7 with every 16-bit part hit"])
 
 
+def case_loss_block() -> Case:
+    rng = np.random.default_rng(56)
+    mode = mm.mode_value(256, 2)
+    cmax = mm.mode_info(mode).count_max
+    flips = random_flips(56, 3e-3, (12, 13, 14))
+    plan = quiet(2) + [FramePlan(cmax) for _ in range(8)]
+    plan += [FramePlan(cmax, align_flips=spread_flips(rng, (2, 2, 2, 1)),
+                       note="7 alignment errors, bad") for _ in range(4)]
+    plan += [FramePlan(cmax, align_flips=spread_flips(rng, (2, 2, 2, 1)),
+                       note="7 alignment errors, fifth bad word, loss, no block")]
+    loss = len(plan) - 1
+    plan += quiet(QUIET_AFTER_LOSS) + [FramePlan(cmax) for _ in range(4)] + quiet(FLUSH_FRAMES)
+    for frame, bits in flips.items():
+        plan[frame] = dataclasses.replace(plan[frame], block_flips=tuple(bits))
+
+    def loss_event(run, case):
+        losses = [e[1] for e in run.rx.events if e[0] == "loss"]
+        first = run.windows[0]
+        if len(losses) != 1 or first.end != "loss" or first.blocks[-1].fields.mfi != loss - 1:
+            raise RuntimeError(f"{case.name}: losses at {losses}, first window ends "
+                               f"{first.end} after mfi {first.blocks[-1].fields.mfi}")
+        last = first.blocks[-1]
+        return [f"loss declared at frame {loss}, whose block is not delivered; frame "
+                f"{loss - 1} leaves with {int(np.count_nonzero(last.flips))} corrections"
+                f"{' and marked' if last.uncorrectable else ''}; CNT_LOF_FRAMES "
+                f"{run.counters['lof_frames']}"]
+
+    return Case("rx_loss_block", mode, plan, user=0x1055_B10C, engines=DECODER_ENGINES,
+                event=loss_event, unsent=(loss,),
+                notes=["the loss frame carries words and block errors, which must not reach the "
+                       "client or the counters"])
+
+
 def case_hdr_err() -> Case:
     rng = np.random.default_rng(77)
     mode = mm.mode_value(256, 3)
@@ -178,10 +212,10 @@ def case_slip() -> Case:
 # event check regenerates the proof from the model trace, so a pattern that no longer reaches
 # its rule fails the generation.
 def same_bit_claims(run, m: int) -> list:
-    """(dropped decode, crossing decode, bit, toggles of the bit) for every DR-2 claim."""
+    """(later decode, crossing decode, bit, toggles of the bit) for every DR-2 claim."""
     out = []
     for log in run.logs:
-        for _, dec, _ in log.drops:
+        for _, dec, _ in log.conflicts:
             if len(dec.recorded) > 2:
                 continue
             for s, src in zip(dec.recorded, dec.sources):
@@ -202,10 +236,26 @@ def same_bit_event(same_cycle: bool):
                 return [f"pair of window block {dec.block} component {dec.component} read in "
                         f"cycle {dec.issue}, pair of block {src.block} component {src.component} "
                         f"issued in cycle {src.issue} and committed in {src.issue + dm.L_D}, "
-                        f"both claim block {bit[0]} bit {bit[1]}:{bit[2]}, which flips once and "
-                        f"the later decode is dropped"]
+                        f"both claim block {bit[0]} bit {bit[1]}:{bit[2]}, which flips once, and "
+                        f"the later decode commits only its other positions"]
         raise RuntimeError(f"{case.name}: no same-bit claim "
                            f"{'in the commit cycle' if same_cycle else 'in flight'}")
+    return check
+
+
+def disagreement_event(run, case):
+    for log in run.logs:
+        for cycle, dec, kept in log.conflicts:
+            if dm.conflict_cases(dec) == {"other"} and kept is None:
+                return [f"pair of window block {dec.block} component {dec.component} read in "
+                        f"cycle {dec.issue} records position {dec.recorded[0]}, which is not one "
+                        f"of its positions {dec.positions}, and is dropped in cycle {cycle}"]
+    raise RuntimeError(f"{case.name}: no decode dropped for a disagreeing commit")
+
+
+def all_events(*checks):
+    def check(run, case):
+        return [note for event in checks for note in event(run, case)]
     return check
 
 
@@ -259,14 +309,18 @@ DR2_SAME_CYCLE = {
         (140, 91), (140, 164), (140, 247)],
     5: [(14, 225), (164, 56), (247, 211)],
 }
+# errors in the last traffic frame that make a crossing decode commit a position that a decode
+# of the component in flight did not find
+DR2_DISAGREE = random_flips(68, 6e-3, (7,))
 MISCORRECTION = random_flips(2, 1e-2, (4, 5))
 
 
 def all_cases() -> dict:
     cases = {c.name: c for c in (case_clean_m512t2(), case_rot270_straddle(), case_loss5(),
-                                 case_hdr_err(), case_slip())}
+                                 case_hdr_err(), case_slip(), case_loss_block())}
     cases["rx_offsets"] = [case_offset(o, n) for n, o in enumerate(OFFSETS)]
-    for case in (decoder_case("dec_dr2_flight", DR2_IN_FLIGHT, same_bit_event(False)),
+    for case in (decoder_case("dec_dr2_flight", {**DR2_IN_FLIGHT, **DR2_DISAGREE},
+                              all_events(same_bit_event(False), disagreement_event)),
                  decoder_case("dec_dr2_same", DR2_SAME_CYCLE, same_bit_event(True)),
                  decoder_case("dec_miscorrect", MISCORRECTION, outgoing_miscorrection,
                               exact=False)):
@@ -276,7 +330,7 @@ def all_cases() -> dict:
 
 COMMITTED = ("rx_rot270_straddle", "rx_loss5", "rx_hdr_err")
 BUILD_TIME = ("rx_clean_m512t2", "rx_slip", "rx_offsets", "dec_dr2_flight", "dec_dr2_same",
-              "dec_miscorrect")
+              "dec_miscorrect", "rx_loss_block")
 
 
 # STREAM BUILD
@@ -352,7 +406,7 @@ def expect(case: Case, line: np.ndarray, sent: list, starts: list):
 
 
 DECODER_COUNTERS = ("corr_ones", "corr_zeros", "uncorr", "decode_drop", "rx_frames", "rx_words",
-                    "hdr_err", "lof", "lom", "bip_err")
+                    "hdr_err", "lof", "lof_frames", "lom", "bip_err")
 
 
 # The testbench plays one line word a cycle, so the word index is the cycle for the model.
@@ -360,9 +414,13 @@ def expect_decoder(case: Case, line: np.ndarray, sent: list, starts: list):
     run = dm.run(line, np.arange(len(line)), dm.DecoderConfig(engines=case.engines), trace=True)
     words, users, owners = run.words()
     output = {ob.block.frame.position for ob in run.outputs}
-    lost = [i for i, p in enumerate(case.plan) if p.count and starts[i] not in output]
+    lost = [i for i, p in enumerate(case.plan) if p.count and starts[i] not in output
+            and i not in case.unsent]
     if lost:
         raise RuntimeError(f"{case.name}: traffic frames {lost} are not output by the decoder model")
+    sent_out = [i for i in case.unsent if starts[i] in output]
+    if sent_out:
+        raise RuntimeError(f"{case.name}: frames {sent_out} are output by the decoder model")
     notes = case.event(run, case)
     wrong = sorted({starts.index(ob.block.frame.position) for ob, n in owners
                     if not ob.block.uncorrectable
@@ -384,7 +442,9 @@ def write_case(case: Case, folder: Path, command: str) -> list:
         gaps = []
     else:
         words, gaps = res.expected()
-        users = np.zeros(len(words), np.uint8)
+        # a block with a header error is uncorrectable whatever its syndromes
+        users = np.array([int(f.header_error) for f in res.frames
+                          if f.status == "delivered" for _ in range(f.count)], np.uint8)
     folder.mkdir(parents=True, exist_ok=True)
     mm.write_line_file(folder / "rx_line.hex", line, comment=command, invalid_before=invalid)
     mm.write_client_file(folder / "rx_expect.hex", words, users, comment=command)
@@ -425,7 +485,7 @@ def write_case(case: Case, folder: Path, command: str) -> list:
         exp.update(decoder_counters)
     elif not gaps:
         exp["cnt_rx_words"] = len(words)
-        exp["cnt_uncorr"] = 0
+        exp["cnt_uncorr"] = sum(1 for f in res.frames if f.status == "delivered" and f.header_error)
     lines += [f"expect_{k}={v}" for k, v in sorted(exp.items())]
     if case.lock_only:
         lines.append("note=no payload, so only the receive state and counters are checked")

@@ -19,6 +19,10 @@ import msn_model as mm
 CASE_NAME = "rx_mode_lost_countdown"
 GAP_CASE_NAME = "rx_mode_gap"
 GAP_CYCLES = 80  # idle cycles after the header of the first new-mode frame
+SPLIT_CASE_NAME = "rx_mode_split_header"
+SPLIT_CYCLES = 400  # idle cycles inside the header of the first new-mode frame
+RISE_CASE_NAME = "rx_mode_t_rise"
+RISE_ALTERNATING = mm.RX_WINDOW_MAX + 3  # new frames without two adjacent decoded headers, odd
 FLUSH_FRAMES = mm.RX_WINDOW_MAX + 2
 USER = 0x3200_0204
 LOST_ERRORS = 4
@@ -65,12 +69,12 @@ def plan() -> tuple[list, dict]:
 
 
 # STREAM BUILD
-def build_line(steps: list, seed: int = 11):
+def build_line(steps: list, seed: int = 11, offset: int = 0):
     rng = np.random.default_rng([seed, 320])
     tx = mm.Transmitter()
     frames, sent, starts, flips = [], [], [], []
     n_words = 0
-    position = 0
+    position = offset
     for step in steps:
         words = mm.client_words(n_words, step.count, seed)
         n_words += step.count
@@ -91,7 +95,8 @@ def build_line(steps: list, seed: int = 11):
     # The receiver decodes every header whose 128 bits arrive, so the last line word carries
     # the start of one more quiet frame rather than padding.
     frames.append(tx.frame(steps[-1].mode, 0, user=USER).bits)
-    stream = np.concatenate(frames)
+    lead = np.random.default_rng([seed, offset]).integers(0, 2, offset, dtype=np.uint8)
+    stream = np.concatenate([lead] + frames)
     end = starts[-1] + len(frames[-2])
     line = stream[:-(-end // mm.HD_LINE_W) * mm.HD_LINE_W].reshape(-1, mm.HD_LINE_W)
     return line, sent, starts, flips
@@ -135,7 +140,9 @@ def expect(steps: list, marks: dict, line: np.ndarray, sent: list, starts: list)
     got, users, _ = run.words()
     if not np.array_equal(got, words) or users.any():
         problems.append("the HD decoder model outputs other words than the receive model")
-    if run.counters["uncorr"] or run.counters["hdr_err"] != res.counters["hdr_err"]:
+    # only the blocks whose header was a header error are uncorrectable
+    marked = sum(1 for ob in run.outputs if ob.block.frame.header_error)
+    if run.counters["uncorr"] != marked or run.counters["hdr_err"] != res.counters["hdr_err"]:
         problems.append(f"decoder model counters {run.counters}")
     if problems:
         raise RuntimeError(f"{CASE_NAME}: " + "; ".join(problems))
@@ -219,6 +226,135 @@ def build_gap(out_dir, command: str) -> list:
             for name in ("rx_line.hex", "rx_expect.hex", "case.txt")]
 
 
+# TIMED CASES FROM THE DECODER MODEL
+def write_decoder_case(folder: Path, name: str, steps: list, line, gaps: dict, run, notes: list,
+                       command: str, extra: list) -> list:
+    words, users, _ = run.words()
+    folder.mkdir(parents=True, exist_ok=True)
+    mm.write_line_file(folder / "rx_line.hex", line, comment=command, invalid_before=gaps)
+    mm.write_client_file(folder / "rx_expect.hex", words, users, comment=command)
+    md = mm.mode_info(steps[0].mode)
+    counters = {f"cnt_{k}": run.counters[k] for k in
+                ("hdr_err", "lof", "lom", "bip_err", "uncorr", "corr_ones", "corr_zeros",
+                 "decode_drop", "rx_frames")}
+    counters["cnt_rx_words"] = len(words)
+    lines = [
+        f"# {command}",
+        f"case={name}",
+        f"mode=0x{steps[0].mode:02x}",
+        f"mode_name={md.name}",
+        f"modes={mm.mode_name(steps[0].mode)} {mm.mode_name(steps[-1].mode)}",
+        f"frames={len(steps)}",
+        f"frame_bits={md.frame_bits}",
+        f"line_words={len(line)}",
+        f"invalid_cycles={sum(gaps.values())}",
+        "rotation=0",
+        "slips=none",
+        f"rx_cfg=reset values (WINDOW {mm.RX_WINDOW_DEFAULT}, TOL {mm.RX_TOL_DEFAULT})",
+        f"tx_words={sum(s.count for s in steps)}",
+        f"expect_words={len(words)}",
+        "expect_gaps=none",
+        "expect_rx_state=2",
+        "expect_rx_rotation=0",
+        f"expect_rx_mode=0x{steps[-1].mode:02x}",
+        f"expect_rx_oh_user=0x{USER:08x}",
+    ] + extra
+    lines += [f"expect_{k}={v}" for k, v in sorted(counters.items())]
+    lines += [f"note={n}" for n in notes]
+    lines += [f"frame_{i}={step.note}" for i, step in enumerate(steps) if step.note]
+    (folder / "case.txt").write_text("\n".join(lines) + "\n")
+    return [(folder / n, (folder / n).stat().st_size)
+            for n in ("rx_line.hex", "rx_expect.hex", "case.txt")]
+
+
+# A t rise at m = 320 whose countdown is lost, followed by new frames whose headers decode only
+# in every other frame, so no two adjacent headers decode for RISE_ALTERNATING frames. The new
+# blocks that leave before the switch are read in the t = 2 layout and must be marked.
+def rise_plan() -> tuple[list, int, int]:
+    t2, t4 = mm.mode_value(320, 2), mm.mode_value(320, 4)
+    cmax = mm.mode_info(t2).count_max
+    steps = [Step(t2), Step(t2)] + [Step(t2, c) for c in (cmax, 61, cmax, 70)]
+    steps += [Step(t2, 0, d, t4, lost=True, note=f"drain {d} to t=4, 4 header errors")
+              for d in range(mm.DRAIN_FRAMES, 0, -1)]
+    first_t4 = len(steps)
+    for n in range(RISE_ALTERNATING):
+        lost = n % 2 == 0
+        steps.append(Step(t4, cmax, lost=lost, note=f"t=4 frame {n}, "
+                          + ("4 header errors" if lost else "decodes, header error")))
+    steps.append(Step(t4, 60, note="decodes, first of two adjacent t=4 headers"))
+    switch = len(steps)
+    steps.append(Step(t4, cmax, note="decodes, switch to t=4"))
+    steps += [Step(t4, c) for c in (70, cmax, 45)]
+    steps += [Step(t4) for _ in range(FLUSH_FRAMES)]
+    return steps, first_t4, switch
+
+
+def build_rise(out_dir, command: str) -> list:
+    steps, first_t4, switch = rise_plan()
+    line, sent, starts, flips = build_line(steps)
+    res = mm.receive(line.reshape(-1))
+    index = {p: i for i, p in enumerate(starts)}
+    switches = [(e[0], index.get(e[1])) for e in res.events
+                if e[0] in ("mode_one_drain", "mode_adjacent")]
+    if switches != [("mode_adjacent", switch)]:
+        raise RuntimeError(f"{RISE_CASE_NAME}: mode switches {switches}")
+    run = dm.run(line, np.arange(len(line), dtype=np.int64))
+    words, users, owners = run.words()
+    early = [ob for ob in run.outputs if starts.index(ob.block.frame.position) in
+             range(first_t4, switch)]
+    if not early or not all(ob.block.uncorrectable and ob.block.frame.header_error
+                            for ob in early):
+        raise RuntimeError(f"{RISE_CASE_NAME}: new blocks output before the switch "
+                           f"{[starts.index(ob.block.frame.position) for ob in early]} not marked")
+    after = [i for i, s in enumerate(steps) if s.count and i >= switch]
+    if not np.array_equal(words[-sum(steps[i].count for i in after):],
+                          np.concatenate([sent[i] for i in after])) or users[-1]:
+        raise RuntimeError(f"{RISE_CASE_NAME}: the t=4 words after the switch are not delivered")
+    for ob, n in owners:
+        if not ob.block.uncorrectable and not np.array_equal(
+                ob.words[n], sent[starts.index(ob.block.frame.position)][n]):
+            raise RuntimeError(f"{RISE_CASE_NAME}: an unmarked word differs from the sent one")
+    left = sorted(starts.index(ob.block.frame.position) for ob in early)
+    notes = [f"t=4 frames {left[0]} to {left[-1]} leave the window before the switch at frame "
+             f"{switch}, read in the t=2 layout, and every word of them carries tuser",
+             "the expected words come from the HD decoder model"]
+    return write_decoder_case(Path(out_dir) / RISE_CASE_NAME, RISE_CASE_NAME, steps, line, {},
+                              run, notes, command, ["offset=0",
+                                                    f"expect_switch_frames={switch}"])
+
+
+# A normal countdown from t = 2 to t = 4 at m = 320 whose first new header is split over two
+# line words, with SPLIT_CYCLES idle cycles between them, so the header decision of that frame
+# comes long after its frame start.
+def build_split(out_dir, command: str) -> list:
+    steps, first_t4 = gap_plan()
+    start = build_line(steps)[2][first_t4]
+    offset = (mm.HD_LINE_W - 64 - start) % mm.HD_LINE_W
+    line, sent, starts, _ = build_line(steps, offset=offset)
+    first_word = starts[first_t4] // mm.HD_LINE_W
+    gap_word = (starts[first_t4] + mm.HDR_W - 1) // mm.HD_LINE_W
+    if gap_word != first_word + 1:
+        raise RuntimeError(f"{SPLIT_CASE_NAME}: the header of frame {first_t4} is not split")
+    cycles = np.arange(len(line), dtype=np.int64)
+    cycles[gap_word:] += SPLIT_CYCLES
+    run = dm.run(line, cycles)
+    words, users, _ = run.words()
+    res = mm.receive(line.reshape(-1))
+    if res.counters["mode_change"] != 1 or run.counters["uncorr"] or users.any():
+        raise RuntimeError(f"{SPLIT_CASE_NAME}: {res.counters['mode_change']} mode changes, "
+                           f"decoder model counters {run.counters}")
+    traffic = [i for i, s in enumerate(steps) if s.count and i >= first_t4]
+    if not np.array_equal(words[-sum(steps[i].count for i in traffic):],
+                          np.concatenate([sent[i] for i in traffic])):
+        raise RuntimeError(f"{SPLIT_CASE_NAME}: the t=4 words are not delivered")
+    notes = [f"header bits 0 to 63 of frame {first_t4} end line word {first_word}, and the "
+             f"{SPLIT_CYCLES} idle cycles come before line word {gap_word}, which holds the rest",
+             "the expected words come from the HD decoder model with the line cycles of the gap"]
+    return write_decoder_case(Path(out_dir) / SPLIT_CASE_NAME, SPLIT_CASE_NAME, steps, line,
+                              {gap_word: SPLIT_CYCLES}, run, notes, command,
+                              [f"offset={offset}", f"expect_switch_frames={first_t4}"])
+
+
 # CASE FILES
 def build(out_dir, command: str | None = None) -> list:
     """Write the case folders under out_dir and return (path, size) of each file."""
@@ -285,7 +421,8 @@ def build(out_dir, command: str | None = None) -> list:
             lines.append(f"frame_{i}={'; '.join(what)}")
     (folder / "case.txt").write_text("\n".join(lines) + "\n")
     return [(folder / name, (folder / name).stat().st_size)
-            for name in ("rx_line.hex", "rx_expect.hex", "case.txt")] + build_gap(out_dir, command)
+            for name in ("rx_line.hex", "rx_expect.hex", "case.txt")] + build_gap(out_dir, command) \
+        + build_rise(out_dir, command) + build_split(out_dir, command)
 
 
 def main(argv=None) -> int:

@@ -11,6 +11,7 @@ import msn_model as mm
 # CONSTANTS
 L_D = 16
 D_P = 20
+D_H = 13
 OUTPUT_OFFSET = 44
 GF_M = 10
 GF_ORDER = (1 << GF_M) - 1
@@ -178,6 +179,7 @@ class DecoderConfig:
     engines: int = 64
     tol: int = mm.RX_TOL_DEFAULT
     prbs_check: bool = False
+    conflict: str = "agree"  # conflict rule, "agree" as specified or "drop" as before
 
     @classmethod
     def from_registers(cls, rx_active: int, rx_passes_active: int, engines: int) -> DecoderConfig:
@@ -191,6 +193,56 @@ class DecoderConfig:
     def valid(self) -> bool:
         return all(p >= 1 and p * (self.window - 1) * mm.HD_LINE_W <= self.engines * m
                    for p, m in zip(self.passes, mm.M_VALUES))
+
+
+# CONFLICT RULES
+CONFLICT_RULES = ("drop", "agree")
+
+
+def conflict_outcome(positions: tuple, recorded: list, rule: str) -> tuple | None:
+    """Positions a decode commits given the positions recorded in flight, None when dropped.
+
+    "agree" is the specified rule. A position recorded once has changed in flight and must be
+    one of the decode's own, which is then left out. A position recorded twice is unchanged.
+    "drop" is the earlier rule, which drops the decode on any recorded own position. Both drop
+    a decode with more than two recordings.
+    """
+    if rule not in CONFLICT_RULES:
+        raise ValueError(f"unknown conflict rule {rule!r}")
+    if len(recorded) > 2:
+        return None
+    own = set(positions)
+    if rule == "drop":
+        return None if own.intersection(recorded) else tuple(positions)
+    flipped = {s for s in recorded if recorded.count(s) % 2}
+    if not flipped <= own:
+        return None
+    return tuple(s for s in positions if s not in flipped)
+
+
+CONFLICT_CASES = ("crossing", "same", "twice", "other", "many")
+
+
+def conflict_cases(dec: Decode) -> set:
+    """Kinds of recordings a decode met in flight.
+
+    "crossing" and "same" are a recorded own position flipped once by a crossing decode or by an
+    earlier decode of the same component, "twice" a position recorded twice, "other" a position
+    recorded once that is not the decode's own, and "many" more than two recordings.
+    """
+    cases = set()
+    if len(dec.recorded) > 2:
+        cases.add("many")
+    for s, source in zip(dec.recorded, dec.sources):
+        if dec.recorded.count(s) % 2 == 0:
+            cases.add("twice")
+        elif s not in dec.positions:
+            cases.add("other")
+        elif source.block == dec.block and source.component == dec.component:
+            cases.add("same")
+        else:
+            cases.add("crossing")
+    return cases
 
 
 def slot_order(window: int, passes: int, m: int, engines: int) -> list:
@@ -210,6 +262,7 @@ class Block:
     frame: mm.RxFrame
     cycle: int  # c(n)
     next_cycle: int | None  # c(n+1), from the expected start of the next frame
+    next_header: int | None  # h(n+1), the word that completes the next header
     received: np.ndarray
     pred: str  # "prev", "zero" (chain start) or "none" (the pair does not exist)
     flips: np.ndarray = None
@@ -244,6 +297,8 @@ class Window:
     end: str  # "stream", "loss" or "mode"
     periods: list = field(default_factory=list)  # P(n), flywheel periods included
     stop: int | None = None  # end of the last period when a mode change ends the window
+    cfg: DecoderConfig | None = None  # receive set when the window opens
+    changes: list = field(default_factory=list)  # (first period start, set) of later commits
 
 
 @dataclass
@@ -277,6 +332,8 @@ class WindowLog:
     failures: int = 0
     flips: int = 0
     drops: list = field(default_factory=list)  # (commit cycle, dropped decode, recorded positions)
+    partials: list = field(default_factory=list)  # (commit cycle, decode, positions left out)
+    conflicts: list = field(default_factory=list)  # (commit cycle, decode, committed or None)
     discards: list = field(default_factory=list)  # (commit cycle, decode, discarded positions)
     toggles: list | None = None  # (commit cycle, block, row, column, decode) when traced
     slots: list | None = None  # (cycle, period, pair k, row block, first component) when traced
@@ -292,7 +349,8 @@ class WindowRun:
         mode = self.blocks[0].mode
         md = mm.mode_info(mode)
         self.m, self.t = md.m, md.t
-        self.cfg = cfg
+        self.cfg = win.cfg or cfg
+        self.conflict = cfg.conflict
         self.capture = capture
         self.synd: dict[int, np.ndarray] = {}
         self.inflight: dict[tuple, list] = {}
@@ -318,10 +376,14 @@ class WindowRun:
 
     def run(self) -> WindowLog:
         w, m, e = self.cfg.window, self.m, self.cfg.engines
-        order = slot_order(w, self.cfg.passes_for(m), m, e)
         periods = self.win.periods
         events = []
         for n, start in enumerate(periods):
+            current = self.cfg
+            for first, new in self.win.changes:
+                if start >= first:
+                    current = new
+            order = slot_order(w, current.passes_for(m), m, e)
             limit = periods[n + 1] if n + 1 < len(periods) else self.win.stop
             for i, (k, j0) in enumerate(order):
                 cycle = start + i
@@ -386,13 +448,18 @@ class WindowRun:
         for dec in slot:
             self.inflight[(dec.block, dec.component)].remove(dec)
         for dec in slot:
-            own = set(dec.positions)
-            if len(dec.recorded) > 2 or own.intersection(dec.recorded):
+            kept = conflict_outcome(dec.positions, dec.recorded, self.conflict)
+            if dec.recorded:
+                self.log.conflicts.append((cycle, dec, kept))
+            if kept is None:
                 self.blocks[dec.block].drops += 1
                 self.log.drops.append((cycle, dec, tuple(dec.recorded)))
                 continue
+            if len(kept) < len(dec.positions):
+                self.log.partials.append((cycle, dec, tuple(s for s in dec.positions
+                                                            if s not in kept)))
             discarded = []
-            for s in dec.positions:
+            for s in kept:
                 if dec.pair == 1 and s < m:
                     discarded.append(s)
                     continue
@@ -428,7 +495,51 @@ class WindowRun:
                 continue
             if self.pair_exists(q) and syndrome_nonzero(self.pair_syndromes(q), self.t).any():
                 flag = True
-        self.blocks[b].uncorrectable = flag
+        self.blocks[b].uncorrectable = flag or self.blocks[b].frame.header_error
+
+
+# RECEIVE SETS
+class Settings:
+    """Receive sets of the windows, from the commits (cycle of the write, set) of a test.
+
+    A set with the active W applies at the next frame start after its commit, so its passes
+    hold from the period that starts D_P later. A set that changes W is held, with all its
+    passes, until the window is empty and applies to the next window.
+    """
+
+    def __init__(self, cfg: DecoderConfig, commits) -> None:
+        self.active = cfg
+        self.held = None
+        self.commits = sorted(commits or [], key=lambda c: c[0])
+        self.last = None
+
+    def _within(self, win: Window, end: int | None) -> None:
+        while self.commits and (end is None or self.commits[0][0] < end):
+            cycle, new = self.commits.pop(0)
+            if new.window != self.active.window:
+                self.held = new
+                continue
+            later = [blk.cycle for blk in win.blocks if blk.cycle > cycle]
+            if later:
+                win.changes.append((later[0] + D_P, new))
+            self.active = new
+
+    def open(self, win: Window) -> DecoderConfig:
+        start = win.blocks[0].cycle
+        if self.last is not None:
+            self._within(self.last, start)
+        else:
+            while self.commits and self.commits[0][0] < start:
+                self.active = self.commits.pop(0)[1]
+        if self.held is not None:
+            self.active, self.held = self.held, None
+        win.cfg = self.active
+        self.last = win
+        return win.cfg
+
+    def close(self) -> None:
+        if self.last is not None:
+            self._within(self.last, None)
 
 
 # WINDOWS FROM THE RECEIVE MODEL
@@ -439,7 +550,8 @@ def _runs(rx: mm.RxResult) -> tuple[list, list]:
 
 
 def build_windows(rx: mm.RxResult, bits: np.ndarray, word_cycles: np.ndarray,
-                  cfg: DecoderConfig) -> tuple[list, list]:
+                  cfg: DecoderConfig, commits=None) -> tuple[list, list]:
+    settings = Settings(cfg, commits)
     syncs, losses = _runs(rx)
     total = len(bits)
     derotated = {}
@@ -460,6 +572,7 @@ def build_windows(rx: mm.RxResult, bits: np.ndarray, word_cycles: np.ndarray,
                                   f.fields.mode).copy()
         run_index = int(np.searchsorted(syncs, f.position, side="right")) - 1
         runs[run_index].append(Block(f, cycle_of(f.position), cycle_of(f.position + f.frame_bits),
+                                     cycle_of(f.position + f.frame_bits + mm.HDR_W - 1),
                                      received, "none"))
 
     windows = []
@@ -489,11 +602,12 @@ def build_windows(rx: mm.RxResult, bits: np.ndarray, word_cycles: np.ndarray,
         if run_windows:
             run_windows[-1].end = "loss" if lost else "stream"
         for win in run_windows:
-            _periods(win, cfg)
+            _periods(win, settings.open(win))
         windows += run_windows
         if lost and run_windows:
             win = run_windows[-1]
-            hold_until = output_cycle(win, len(win.blocks) - 1, cfg)
+            hold_until = output_cycle(win, len(win.blocks) - 1, win.cfg)
+    settings.close()
     return windows, notes
 
 
@@ -504,7 +618,11 @@ def output_cycle(win: Window, b: int, cfg: DecoderConfig) -> int | None:
         return None
     blk = win.blocks[b]
     delay = output_delay(cfg.window, mm.mode_info(blk.mode).m)
-    return max(blk.cycle + delay, win.periods[last] - D_P) + OUTPUT_OFFSET
+    start = max(blk.cycle + delay, win.periods[last] - D_P) + OUTPUT_OFFSET
+    # the header decision of frame b+W, unless period b+W-1 is a flywheel period
+    if last < len(win.blocks) and win.blocks[last].next_header is not None:
+        start = max(start, win.blocks[last].next_header + D_H)
+    return start
 
 
 def _periods(win: Window, cfg: DecoderConfig) -> None:
@@ -512,7 +630,7 @@ def _periods(win: Window, cfg: DecoderConfig) -> None:
     for n, blk in enumerate(blocks):
         if win.end == "mode" and n == len(blocks) - 1:
             # the period of the last drain block never starts, the new mode's block arrives
-            win.stop = blk.next_cycle + D_P
+            win.stop = max(blk.next_cycle + D_P, blk.next_header + D_H)
             return
         if blk.next_cycle is None:
             return
@@ -564,14 +682,34 @@ class DecoderRun:
         return max(cycles, default=0)
 
 
-def egress(windows: list, rx: mm.RxResult, cfg: DecoderConfig) -> tuple[list, dict, list]:
+def lof_frames(windows: list, until: int | None) -> int | None:
+    """CNT_LOF_FRAMES: flywheel period starts after each loss, before cycle until or before the
+    first period of the next window. None when a loss is still counting and until is unknown."""
+    count = 0
+    for w, win in enumerate(windows):
+        if win.end != "loss" or not win.periods or win.blocks[-1].next_cycle is None:
+            continue
+        last = win.blocks[-1]
+        step = last.next_cycle - last.cycle
+        first = win.periods[len(win.blocks) - 1]
+        later = [p for nxt in windows[w + 1:] for p in nxt.periods[:1]]
+        end = later[0] if later else until
+        if end is None:
+            return None
+        if end > first:
+            count += (end - first - 1) // step
+    return count
+
+
+def egress(windows: list, rx: mm.RxResult, cfg: DecoderConfig,
+           until: int | None = None) -> tuple[list, dict, list]:
     notes = []
-    counters = dict(corr_ones=0, corr_zeros=0, uncorr=0, lof=rx.counters["lof"], lof_frames=0,
-                    lom=rx.counters["lom"], hdr_err=rx.counters["hdr_err"], prbs_err=0, bip_err=0,
-                    sd_overrun=0, rx_frames=0, decode_drop=0, rx_words=0)
-    if rx.counters["lof"]:
-        counters["lof_frames"] = None
-        notes.append("CNT_LOF_FRAMES is not predicted after a loss of frame")
+    counters = dict(corr_ones=0, corr_zeros=0, uncorr=0, lof=rx.counters["lof"],
+                    lof_frames=lof_frames(windows, until), lom=rx.counters["lom"],
+                    hdr_err=rx.counters["hdr_err"], prbs_err=0, bip_err=0, sd_overrun=0,
+                    rx_frames=0, decode_drop=0, rx_words=0)
+    if counters["lof_frames"] is None:
+        notes.append("CNT_LOF_FRAMES is not predicted without the snapshot cycle")
     if cfg.prbs_check:
         counters["prbs_err"] = None
         notes.append("the PRBS31 checker is not modelled")
@@ -606,18 +744,22 @@ def egress(windows: list, rx: mm.RxResult, cfg: DecoderConfig) -> tuple[list, di
 
 
 def run(line_words: np.ndarray, word_cycles, cfg: DecoderConfig = DecoderConfig(),
-        capture: bool = False, trace: bool = False) -> DecoderRun:
-    """Receive and decode a line given as valid words with the cycle in which each was taken."""
+        capture: bool = False, trace: bool = False, until: int | None = None,
+        commits=None) -> DecoderRun:
+    """Receive and decode a line given as valid words with the cycle in which each was taken.
+
+    commits holds (cycle, set) of receive commits made after the start, cfg is the set before.
+    """
     words = np.asarray(line_words, dtype=np.uint8)
     bits = words.reshape(-1)
     cycles = np.asarray(word_cycles, dtype=np.int64)
     if len(cycles) != len(words):
         raise ValueError(f"{len(words)} line words but {len(cycles)} cycles")
     rx = mm.Receiver(cfg.tol).run(bits)
-    windows, notes = build_windows(rx, bits, cycles, cfg)
+    windows, notes = build_windows(rx, bits, cycles, cfg, commits)
     captures = [] if capture else None
     logs = [WindowRun(win, cfg, captures, trace).run() for win in windows]
-    outputs, counters, egress_notes = egress(windows, rx, cfg)
+    outputs, counters, egress_notes = egress(windows, rx, cfg, until)
     return DecoderRun(rx, windows, logs, outputs, counters, captures, notes + egress_notes)
 
 

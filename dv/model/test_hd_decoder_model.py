@@ -196,28 +196,34 @@ def conflict_stream(seed, rate):
     return frames, noisy
 
 
-def test_row_and_column_claim_one_bit():
+@pytest.mark.parametrize("rule", dm.CONFLICT_RULES)
+def test_row_and_column_claim_one_bit(rule):
     frames, noisy = conflict_stream(0, 3e-3)
-    result = receive(noisy, capture=True, trace=True)
+    result = receive(noisy, dm.DecoderConfig(conflict=rule), capture=True, trace=True)
     log = result.logs[0]
     blocks = result.windows[0].blocks
     cases = []
-    for cycle, dec, recorded in log.drops:
+    for cycle, dec, kept in log.conflicts:
+        if len(dec.recorded) > 2:
+            continue
         for s, source in zip(dec.recorded, dec.sources):
             if s in dec.positions and source.block != dec.block and s >= 256:
-                cases.append((dec, s, source))
+                cases.append((dec, s, source, kept))
     assert cases
     assert result.counters["decode_drop"] == len(log.drops)
-    for dec, s, source in cases:
-        # the crossing decode of the next pair committed first and the row decode was dropped
+    for dec, s, source, kept in cases:
+        # the crossing decode of the next pair commits first, and the row decode leaves the bit
         assert source.block == dec.block + 1 and source.component == s - 256
         assert dec.issue <= source.issue + dm.L_D < dec.issue + dm.L_D
+        assert (kept is None) if rule == "drop" else (kept is None or s not in kept)
         row, col = dec.component, s - 256
-        toggles = [t for t in log.toggles if t[1:4] == (dec.block, row, col)]
+        toggles = [t for t in log.toggles if t[1:4] == (dec.block, row, col)
+                   and dec.issue <= t[0] <= dec.issue + dm.L_D]
         assert len(toggles) == 1 and toggles[0][4] is source
-        blk = blocks[dec.block]
-        sent_bit = frames[blk.fields.mfi].block[row, col]
-        assert blk.received[row, col] != sent_bit and blk.data()[row, col] == sent_bit
+        if rule == "drop":
+            blk = blocks[dec.block]
+            sent_bit = frames[blk.fields.mfi].block[row, col]
+            assert blk.received[row, col] != sent_bit and blk.data()[row, col] == sent_bit
     assert_galois_agrees(result)
 
 
@@ -359,8 +365,17 @@ def test_flywheel_after_a_loss():
     for n in range(14, 19):
         bits[starts[n]:starts[n] + mm.ALIGN_W] = bad
     result = receive(bits)
-    assert result.counters["lof"] == 1 and result.counters["lof_frames"] is None
+    assert result.counters["lof"] == 1
     first, second = result.windows[0], result.windows[1]
+
+    # a count at every flywheel period start from the loss up to the first period of the window
+    # after the relock
+    step = first.blocks[-1].next_cycle - first.blocks[-1].cycle
+    ticks = range(first.periods[len(first.blocks) - 1] + step, second.periods[0], step)
+    assert result.counters["lof_frames"] == len(ticks) > mm.RX_WINDOW_DEFAULT
+    assert dm.lof_frames(result.windows[:1], None) is None
+    assert dm.lof_frames(result.windows[:1], ticks[2]) == 2
+    assert dm.lof_frames(result.windows[:1], ticks[2] + 1) == 3
     assert first.end == "loss"
     step = first.blocks[-1].next_cycle - first.blocks[-1].cycle
     tail = first.periods[len(first.blocks) - 1:]
@@ -437,3 +452,158 @@ def test_check_dec_on_its_own_dump(tmp_path, capsys):
     (tmp_path / "word" / check_dec.END_FILE).unlink()
     assert check_dec.main([str(tmp_path / "word")]) == 1
     assert "missing" in capsys.readouterr().out
+
+
+# CONFLICT RULES
+def test_conflict_outcome_of_each_rule():
+    own = (10, 300, 400)
+    for rule in dm.CONFLICT_RULES:
+        assert dm.conflict_outcome(own, [], rule) == own
+        assert dm.conflict_outcome(own, [10, 300, 400], rule) is None
+        assert dm.conflict_outcome(own, [50, 60, 70], rule) is None
+
+    # an own position recorded once
+    assert dm.conflict_outcome(own, [300], "drop") is None
+    assert dm.conflict_outcome(own, [300], "agree") == (10, 400)
+    assert dm.conflict_outcome(own, [400, 10], "agree") == (300,)
+    assert dm.conflict_outcome((10, 300), [300, 10], "agree") == ()
+
+    # a position recorded twice is unchanged
+    assert dm.conflict_outcome(own, [300, 300], "drop") is None
+    assert dm.conflict_outcome(own, [300, 300], "agree") == own
+    assert dm.conflict_outcome(own, [50, 50], "drop") == own
+    assert dm.conflict_outcome(own, [50, 50], "agree") == own
+
+    # a position that is not the decode's own
+    assert dm.conflict_outcome(own, [50], "drop") == own
+    assert dm.conflict_outcome(own, [50], "agree") is None
+    assert dm.conflict_outcome(own, [50, 300], "agree") is None
+    with pytest.raises(ValueError):
+        dm.conflict_outcome(own, [], "first")
+
+
+def component_flips(log, dec, m, last):
+    """Positions of the decode's component toggled an odd number of times from its read cycle up
+    to cycle last, inclusive."""
+    out = {}
+    for cycle, blk, r, c, _ in log.toggles:
+        if not dec.issue <= cycle <= last:
+            continue
+        if blk == dec.block - 1 and c == dec.component:
+            s = r
+        elif blk == dec.block and r == dec.component:
+            s = m + c
+        else:
+            continue
+        out[s] = out.get(s, 0) ^ 1
+    return {s for s, odd in out.items() if odd}
+
+
+def expected_flips(dec, m):
+    return {s for s in dec.positions if not (dec.pair == 1 and s < m)}
+
+
+def agreeing_decodes(result, case):
+    found = []
+    for log in result.logs:
+        for cycle, dec, kept in log.conflicts:
+            if dm.conflict_cases(dec) == {case} and kept is not None:
+                found.append((log, cycle, dec, kept))
+    return found
+
+
+def dr1_stream(seed, rate, rule):
+    mode = mm.mode_value(256, 4)
+    frames, _ = transmit(mode, payload_counts(mode, 20, 10))
+    bits, _ = line_bits(frames)
+    noisy, _ = mm.add_errors(bits, rate, np.random.default_rng(seed))
+    cfg = dm.DecoderConfig(window=5, passes=(3, 1, 1, 1, 1), engines=64, conflict=rule)
+    return receive(noisy, cfg, capture=True, trace=True)
+
+
+def test_agreement_by_a_crossing_decode():
+    frames, noisy = conflict_stream(0, 3e-3)
+    result = receive(noisy, dm.DecoderConfig(conflict="agree"), capture=True, trace=True)
+    found = agreeing_decodes(result, "crossing")
+    partial = [f for f in found if f[3]]
+    assert partial
+    for log, cycle, dec, kept in found:
+        # the crossing commit and the decode's own commit leave the engine's codeword
+        assert all(src.block != dec.block for src in dec.sources)
+        assert component_flips(log, dec, 256, cycle) == expected_flips(dec, 256)
+        assert set(kept) == set(dec.positions) - set(dec.recorded)
+        assert (cycle, dec, tuple(sorted(set(dec.recorded)))) in [
+            (c, d, tuple(sorted(left))) for c, d, left in log.partials]
+    assert result.counters["decode_drop"] == sum(len(log.drops) for log in result.logs)
+    assert_galois_agrees(result)
+
+
+def test_agreement_by_an_earlier_decode_of_the_component():
+    result = dr1_stream(5, 6e-3, "agree")
+    found = agreeing_decodes(result, "same")
+    assert len(found) > 100
+    for log, cycle, dec, kept in found:
+        assert all(src.block == dec.block and src.component == dec.component
+                   and src.issue < dec.issue for src in dec.sources)
+        assert component_flips(log, dec, 256, cycle) == expected_flips(dec, 256)
+    assert_galois_agrees(result)
+
+
+def test_disagreement_is_dropped():
+    frames, noisy = conflict_stream(0, 3e-3)
+    for rule in dm.CONFLICT_RULES:
+        result = receive(noisy, dm.DecoderConfig(conflict=rule), trace=True)
+        other = [(log, cycle, dec, kept) for log in result.logs for cycle, dec, kept in log.conflicts
+                 if dm.conflict_cases(dec) == {"other"}]
+        assert other
+        for log, cycle, dec, kept in other:
+            mine = [tg for tg in log.toggles if tg[4] is dec]
+            if rule == "agree":
+                assert kept is None and not mine
+            else:
+                assert kept == dec.positions
+                assert len(mine) == len(expected_flips(dec, 256))
+
+
+def test_no_position_is_recorded_twice():
+    # A second commit to one bit within a decode's flight would come from a decode that read
+    # after the first and before it, so it records the first and never flips the bit again.
+    # The twice rule of conflict_outcome is therefore reached in its unit test only.
+    for rule in dm.CONFLICT_RULES:
+        result = dr1_stream(6, 8e-3, rule)
+        conflicts = [dec for log in result.logs for _, dec, _ in log.conflicts]
+        assert len(conflicts) > 1000
+        assert not any("twice" in dm.conflict_cases(dec) for dec in conflicts)
+
+
+# RECEIVE COMMITS UNDER TRAFFIC
+def test_receive_commits_apply_at_the_frame_and_the_empty_window():
+    old, new = mm.mode_value(256, 4), mm.mode_value(256, 3)
+    counts = [0, 0] + [40] * 12 + [0] * 10
+    frames, _ = transmit(old, counts, drains=(13, new))
+    bits, starts = line_bits(frames)
+    noisy, _ = mm.add_errors(bits, 2e-3, np.random.default_rng(11))
+    words = mm.pack_line(noisy[:len(noisy) // mm.HD_LINE_W * mm.HD_LINE_W])
+    cycles = np.arange(len(words), dtype=np.int64)
+    start_cycle = [int(s) // mm.HD_LINE_W for s in starts]
+    base = dm.DecoderConfig(window=7, passes=(2, 2, 2, 2, 2))
+    fewer = dm.DecoderConfig(window=7, passes=(1, 2, 2, 2, 2))
+    smaller = dm.DecoderConfig(window=5, passes=(3, 3, 3, 3, 3))
+    commits = [(start_cycle[6] + 25, fewer), (start_cycle[9] + 25, smaller)]
+    result = dm.run(words, cycles, base, trace=True, commits=commits)
+    first, second = result.windows[:2]
+    assert first.cfg == base and first.changes == [(start_cycle[7] + dm.D_P, fewer)]
+    assert second.cfg == smaller and second.blocks[0].fields.mode == new
+
+    # two passes before the change, one after it, every slot of a period issued
+    per_period = {}
+    for cycle, n, *_ in result.logs[0].slots:
+        per_period.setdefault(first.periods[n], set()).add(cycle - first.periods[n])
+    sweep = 6 * 256 // 64
+    for start, offsets in per_period.items():
+        if start < start_cycle[7] + dm.D_P:
+            assert max(offsets) < 2 * sweep and max(offsets) >= sweep
+        else:
+            assert max(offsets) < sweep
+    assert any(start >= start_cycle[7] + dm.D_P for start in per_period)
+    assert max(cycle - second.periods[n] for cycle, n, *_ in result.logs[1].slots) < 3 * 16
