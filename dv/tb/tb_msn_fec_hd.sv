@@ -273,6 +273,8 @@ module tb_msn_fec_hd
       "irq": test_irq();
       "cnt_snapshot": test_cnt_snapshot();
       "tx_commit_frame": test_tx_commit_frame();
+      "tx_commit_edge": test_tx_commit_edge();
+      "rx_cfg_traffic": test_rx_cfg_traffic(error_rate);
       "rst_loopback": test_rst_loopback();
       "prbs_e2e": test_prbs_e2e();
       "rx_case": begin

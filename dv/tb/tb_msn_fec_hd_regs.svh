@@ -656,3 +656,256 @@ task automatic test_rst_loopback();
   result("rx_words", $sformatf("%0d", sink.compared - compared_before));
   finish_tx();
 endtask
+
+// TEST: TX_COMMIT_EDGE
+// A transmit commit written one cycle before a frame boundary, in its cycle and one cycle
+// after it. The boundary is the cycle in which CNT_TX_FRAMES counts the frame, found by
+// snapshots, which hold the count from before an increment in their own cycle. At m = 256 ten
+// frames take exactly 513 cycles of a full-rate line, so the boundary is searched one snapshot
+// per ten frames and then repeats. A commit before the boundary cycle reaches that frame, and a
+// commit in it or after it reaches the next one.
+task automatic test_tx_commit_edge();
+  localparam int STRIDE_FRAMES = 10;
+  localparam int STRIDE_CYCLES = 513;
+  localparam int SEARCH_CYCLES = 53;  // longer than a frame
+  localparam logic [31:0] USER_BASE = 32'hED6E_0000;
+  longint unsigned        frames;
+  longint unsigned        base_count;
+  longint                 anchor;
+  longint                 boundary;
+  longint                 target;
+  int                     low;
+  int                     high;
+  int                     middle;
+  int                     stride;
+  int                     base;
+  int                     index;
+  logic            [31:0] old_user;
+  logic            [31:0] user;
+
+  if (test_mode.m_sel != M_256) $fatal(1, "tx_commit_edge runs at m = 256");
+  tx_configure(test_mode, 1'b0, USER_BASE);
+  line.mode     = READY_ALWAYS;
+  client.mode   = SOURCE_RATE;
+  client.enable = 1'b1;
+  wait_segment_frames(8);
+
+  // boundary search
+  stride = 0;
+  @(posedge i_clk);
+  anchor = now() + 2;
+  snapshot();
+  if (now() != anchor) $fatal(1, "snapshot completed at edge %0d, expected %0d", now(), anchor);
+  read_counter(CNT_TX_FRAMES, base_count);
+  low  = 0;
+  high = SEARCH_CYCLES;
+  while (high - low > 1) begin
+    middle = (low + high) / 2;
+    stride++;
+    tx_snapshot_at(anchor + longint'(stride) * STRIDE_CYCLES + longint'(middle), frames);
+    if (frames == base_count + longint'(stride) * STRIDE_FRAMES) low = middle;
+    else if (frames > base_count + longint'(stride) * STRIDE_FRAMES) high = middle;
+    else
+      $fatal(
+          1,
+          "CNT_TX_FRAMES %0d at offset %0d of stride %0d, expected at least %0d",
+          frames,
+          middle,
+          stride,
+          base_count + longint'(stride) * STRIDE_FRAMES
+      );
+  end
+  boundary = anchor + longint'(low);
+
+  // the boundary repeats every ten frames: the count moves in its cycle and not before
+  stride++;
+  tx_snapshot_at(boundary + longint'(stride) * STRIDE_CYCLES, frames);
+  if (frames != base_count + longint'(stride) * STRIDE_FRAMES)
+    $fatal(1, "CNT_TX_FRAMES %0d in the boundary cycle of stride %0d", frames, stride);
+  stride++;
+  tx_snapshot_at(boundary + longint'(stride) * STRIDE_CYCLES + 1, frames);
+  if (frames != base_count + longint'(stride) * STRIDE_FRAMES + 1)
+    $fatal(1, "CNT_TX_FRAMES %0d one cycle after the boundary of stride %0d", frames, stride);
+  $display("tx_commit_edge: frame boundary at edge %0d, then every %0d cycles", boundary,
+           STRIDE_CYCLES);
+
+  // commits around the boundary
+  base     = segment_first_frame();
+  old_user = USER_BASE;
+  for (int offset = -1; offset <= 1; offset++) begin
+    stride += 2;
+    user = USER_BASE | 32'(offset + 2);
+    reg_write(REG_TX_OH_USER, user);
+    target = boundary + longint'(stride) * STRIDE_CYCLES + longint'(offset);
+    while (now() < target - 2) @(posedge i_clk);
+    if (now() != target - 2) $fatal(1, "commit for edge %0d missed its start", target);
+    reg_write(REG_TX_COMMIT, 32'h1);
+    if (now() != target) $fatal(1, "commit completed at edge %0d, expected %0d", now(), target);
+    index = int'(base_count + longint'(stride) * STRIDE_FRAMES - tx_frames_base);
+    wait_segment_frames(index + 2);
+    if (offset < 0) begin
+      tx_edge_expect(base + index - 1, old_user, offset);
+      tx_edge_expect(base + index, user, offset);
+    end else begin
+      tx_edge_expect(base + index, old_user, offset);
+      tx_edge_expect(base + index + 1, user, offset);
+    end
+    old_user = user;
+  end
+  result("tx_boundary_edge", $sformatf("%0d", boundary));
+  finish_tx();
+endtask
+
+// snapshot whose access phase completes at the given edge, and CNT_TX_FRAMES from it
+task automatic tx_snapshot_at(longint target, output longint unsigned frames);
+  while (now() < target - 2) @(posedge i_clk);
+  if (now() != target - 2) $fatal(1, "snapshot for edge %0d missed its start", target);
+  snapshot();
+  read_counter(CNT_TX_FRAMES, frames);
+endtask
+
+task automatic tx_edge_expect(int index, logic [31:0] user, int offset);
+  if (monitor.frames[index].user != user)
+    $fatal(
+        1,
+        "commit %0d cycle(s) from the boundary: frame %0d (mfi %0d) carries 0x%08h, expected 0x%08h",
+        offset,
+        index,
+        monitor.frames[index].mfi,
+        monitor.frames[index].user,
+        user
+    );
+endtask
+
+// TEST: RX_CFG_TRAFFIC
+// Receive sets committed in mid-frame under traffic. A set with the active W is pending until
+// the next frame start on the receive line and applied within D_P cycles after it. A set that
+// changes W waits with STATUS.RX_CFG_WAIT and applies when a mode change empties the window,
+// within D_P cycles of the first frame of the new mode. Every commit goes to the receive dump,
+// so the decoder model takes the passes from the same periods and checks the output.
+localparam int RX_APPLY_CYCLES = 20;  // D_P
+localparam int RX_POLL_CYCLES = 4;  // one IRQ_STATUS read
+
+int rx_commit_count = 0;
+
+task automatic rx_commit_logged(logic [31:0] cfg, logic [31:0] passes);
+  reg_write(REG_RX_CFG, cfg);
+  reg_write(REG_RX_PASSES, passes);
+  reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_RX_CFG_APPLIED | 32'h1 << IRQ_RX_CFG_REJECTED);
+  reg_write(REG_RX_COMMIT, 32'h1);
+  rx_dump.record($sformatf("rx_commit%0d_cycle", rx_commit_count), 64'(rx_dump.cycle));
+  rx_dump.record($sformatf("rx_commit%0d_cfg", rx_commit_count), 64'(cfg));
+  rx_dump.record($sformatf("rx_commit%0d_passes", rx_commit_count), 64'(passes));
+  rx_commit_count++;
+endtask
+
+// edge at which the receive line took the word holding the first bit of a frame
+task automatic rx_frame_edge(frame_info_t frame, output longint taken);
+  while (rx_taken_edge(frame.start_bit) < 0) @(posedge i_clk);
+  taken = rx_taken_edge(frame.start_bit);
+endtask
+
+task automatic rx_wait_applied(string what, longint not_before, output longint applied);
+  logic   [31:0] irq;
+  longint        deadline;
+  deadline = now() + frames_to_cycles(2.0, test_mode);
+  do begin
+    reg_read(REG_IRQ_STATUS, irq);
+    if (irq[IRQ_RX_CFG_REJECTED]) $fatal(1, "%s: rejected (IRQ_STATUS 0x%08h)", what, irq);
+    if (now() > deadline) $fatal(1, "%s: not applied within two frames", what);
+  end while (!irq[IRQ_RX_CFG_APPLIED]);
+  applied = now();
+  if (applied <= not_before)
+    $fatal(
+        1, "%s: applied by edge %0d, before the frame start at edge %0d", what, applied, not_before
+    );
+endtask
+
+task automatic test_rx_cfg_traffic(real error_rate);
+  logic        [31:0] cfg_same;
+  logic        [31:0] passes_same;
+  logic        [31:0] cfg_window;
+  logic        [31:0] passes_window;
+  logic        [31:0] status;
+  logic        [31:0] irq;
+  longint             frame_edge;
+  longint             next_edge;
+  longint             applied;
+  int                 index;
+  mode_t              next_mode;
+  frame_info_t        frame;
+
+  if (ENGINES != 64) $fatal(1, "rx_cfg_traffic needs the receive sets of 64 engines");
+  rx_dump.record("rx_initial_active", 64'(RX_CFG_RESET));
+  rx_dump.record("rx_initial_passes", 64'(RX_PASSES_RESET));
+  rx_loopback_start(0, 0, error_rate);
+  if (rx_dump.model_only) sink.check = SINK_NONE;
+  wait_segment_frames(monitor.segment_frames + 8);
+
+  // same W, one pass at m = 256 and another tolerance, in the middle of a frame
+  cfg_same         = RX_CFG_RESET;
+  cfg_same[15:12]  = 4'd5;
+  passes_same      = RX_PASSES_RESET;
+  passes_same[3:0] = 4'd1;
+  frame            = monitor.last_frame;
+  rx_frame_edge(frame, frame_edge);
+  while (now() < frame_edge + longint'(frame_cycles(test_mode) / 2.0)) @(posedge i_clk);
+  rx_commit_logged(cfg_same, passes_same);
+  reg_expect(REG_STATUS, 32'h1 << STATUS_RX_COMMIT_PENDING,
+             32'h1 << STATUS_RX_COMMIT_PENDING | 32'h1 << STATUS_RX_CFG_WAIT);
+  reg_expect(REG_RX_ACTIVE, RX_CFG_RESET);
+  index = frame.index + 1;
+  while (monitor.segment_frames <= index) @(posedge i_clk);
+  rx_frame_edge(monitor.frames[segment_first_frame()+index], next_edge);
+  rx_wait_applied("same W", next_edge, applied);
+  if (applied > next_edge + RX_APPLY_CYCLES + RX_POLL_CYCLES)
+    $fatal(1, "same W: applied by edge %0d, frame start at edge %0d", applied, next_edge);
+  reg_expect(REG_RX_ACTIVE, cfg_same);
+  reg_expect(REG_RX_PASSES_ACTIVE, passes_same);
+  reg_expect(REG_STATUS, 32'h0, 32'h1 << STATUS_RX_COMMIT_PENDING | 32'h1 << STATUS_RX_CFG_WAIT);
+  $display("rx_cfg_traffic: same-W set committed at edge %0d, frame start at %0d, applied by %0d",
+           frame_edge + longint'(frame_cycles(test_mode) / 2.0), next_edge, applied);
+  wait_segment_frames(monitor.segment_frames + 8);
+
+  // W = 5 waits for an empty window
+  cfg_window      = RX_CFG_RESET;
+  cfg_window[3:0] = 4'd5;
+  passes_window   = limit_passes_field(5);
+  frame           = monitor.last_frame;
+  rx_frame_edge(frame, frame_edge);
+  while (now() < frame_edge + longint'(frame_cycles(test_mode) / 2.0)) @(posedge i_clk);
+  rx_commit_logged(cfg_window, passes_window);
+  wait_segment_frames(monitor.segment_frames + 4);
+  reg_expect(REG_STATUS, 32'h1 << STATUS_RX_CFG_WAIT, 32'h1 << STATUS_RX_CFG_WAIT);
+  reg_expect(REG_RX_ACTIVE, cfg_same);
+  reg_expect(REG_RX_PASSES_ACTIVE, passes_same);
+  reg_read(REG_IRQ_STATUS, irq);
+  if (irq[IRQ_RX_CFG_APPLIED] || irq[IRQ_RX_CFG_REJECTED])
+    $fatal(1, "W change: IRQ_STATUS 0x%08h while the window is not empty", irq);
+
+  // a t change at the same m empties the window at the first frame of the new mode
+  next_mode       = test_mode;
+  next_mode.t_sel = t_sel_e'((int'(test_mode.t_sel) + 2) % 3);
+  tx_commit(next_mode, 1'b0, 32'h0);
+  while (!(monitor.have_last && monitor.last_frame.drain == 0 && monitor.last_frame.mode == next_mode))
+    @(posedge i_clk);
+  frame = monitor.last_frame;
+  rx_frame_edge(frame, next_edge);
+  reg_read(REG_STATUS, status);
+  if (!status[STATUS_RX_CFG_WAIT] && now() <= next_edge)
+    $fatal(1, "W change: RX_CFG_WAIT clear at edge %0d, before the first new frame", now());
+  rx_wait_applied("W change", next_edge, applied);
+  if (applied > next_edge + RX_APPLY_CYCLES + RX_POLL_CYCLES)
+    $fatal(1, "W change: applied by edge %0d, first new frame at edge %0d", applied, next_edge);
+  reg_expect(REG_RX_ACTIVE, cfg_window);
+  reg_expect(REG_RX_PASSES_ACTIVE, passes_window);
+  reg_expect(REG_STATUS, 32'h0, 32'h1 << STATUS_RX_CFG_WAIT | 32'h1 << STATUS_RX_COMMIT_PENDING);
+  $display("rx_cfg_traffic: W = 5 applied by edge %0d, first frame of mode 0x%02h at %0d", applied,
+           next_mode, next_edge);
+
+  rx_dump.record("rx_commits", 64'(rx_commit_count));
+  wait_segment_frames(monitor.segment_frames + 12);
+  rx_wait_delivered();
+  result("rx_words", $sformatf("%0d", sink.received));
+  finish_tx();
+endtask
