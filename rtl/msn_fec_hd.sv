@@ -104,6 +104,7 @@ module msn_fec_hd
   logic                                           uncorrectable_block;
   logic                                           lof_frame;
   logic                                           hdr_err;
+  logic                                           hdr_decided;
   logic                                           lom;
   logic                                           rx_mode_change;
   mode_t                                          rx_mode;
@@ -331,6 +332,7 @@ module msn_fec_hd
       .o_beat_data    (block_data),
       .o_beat         (block_beat),
       .o_beat_hdr_err (block_hdr_err),
+      .o_hdr_decided  (hdr_decided),
       .o_hdr_err      (hdr_err),
       .o_lom          (lom),
       .o_mode_change  (rx_mode_change),
@@ -354,6 +356,7 @@ module msn_fec_hd
       .i_beat_stamp   (block_stamp),
       .i_mode_notice  (rx_mode_change),
       .i_notice_mode  (rx_mode),
+      .i_hdr_decided  (hdr_decided),
       .i_cfg_window   (rx_active.window),
       .i_cfg_passes   (rx_active.passes),
       .o_cfg_wait     (rx_cfg_wait),

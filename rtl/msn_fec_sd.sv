@@ -114,6 +114,7 @@ module msn_fec_sd
   logic                                             payload_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [               8:0]                egress_level;
+  logic                                             hdr_decided;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [     CNT_ADD_W-1:0]                prbs_err_add;
   logic                                             prbs_error;
@@ -333,6 +334,7 @@ module msn_fec_sd
       .o_beat_data    (block_data),
       .o_beat         (block_beat),
       .o_beat_hdr_err (block_hdr_err),
+      .o_hdr_decided  (hdr_decided),
       .o_hdr_err      (hdr_err),
       .o_lom          (lom),
       .o_mode_change  (rx_mode_change),

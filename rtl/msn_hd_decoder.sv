@@ -22,6 +22,7 @@ module msn_hd_decoder
     input logic [LATENCY_W-1:0] i_beat_stamp,  // line cycle of the first bit of the arriving block
     input logic i_mode_notice,  // a decoded header switched the receive mode
     input mode_t i_notice_mode,
+    input logic i_hdr_decided,  // the header of the last frame start is decided
 
     // CONFIGURATION
     input  logic [WINDOW_W-1:0]               i_cfg_window,
@@ -98,6 +99,7 @@ module msn_hd_decoder
       .i_beat_stamp        (i_beat_stamp),
       .i_mode_notice       (i_mode_notice),
       .i_notice_mode       (i_notice_mode),
+      .i_hdr_decided       (i_hdr_decided),
       .i_cfg_window        (i_cfg_window),
       .i_cfg_passes        (i_cfg_passes),
       .o_cfg_wait          (o_cfg_wait),

@@ -441,10 +441,16 @@ module msn_hd_sched_blocks
 
   // The old window's next period opened at the tick of the new mode's frame. Its first output
   // cannot be taken back, so the new mode must reach the scheduler before that output starts.
+  // The output waits for the header decision, so no output may have started since the frame.
   a_switch_before_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-                   switch_now |-> i_since_frame < timer_t'(FRAME_TO_TICK + OUT_PHASE_MIN))
-  else $error("first beat of a new mode %0d cycles after its frame start", i_since_frame);
+                   switch_now |-> !i_out_start && (out_age_r > i_since_frame || out_age_r == '1))
+  else
+    $error(
+        "mode switch %0d cycles after its frame start and %0d after an output start",
+        i_since_frame,
+        out_age_r
+    );
 
   a_discard_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)

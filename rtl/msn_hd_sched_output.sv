@@ -9,10 +9,15 @@ module msn_hd_sched_output
 
     // PERIOD
     input logic   i_tick,
+    input logic   i_tick_real,   // the tick follows a frame start
     input timer_t i_phase,
     input logic   i_switch,      // the window ends TICK_LEAD cycles from now
     input logic   i_switch_now,  // the window ends in this cycle
     input mode_t  i_mode,
+
+    // HEADER DECISION
+    input logic i_frame_start,  // aligner frame start
+    input logic i_hdr_decided,  // the deframer decided the header of that frame
 
     // BLOCK 0 OF THE PERIOD A TICK OPENS
     input logic                      i_block0_valid,
@@ -62,11 +67,21 @@ module msn_hd_sched_output
   pair_id_t                  own_entry_r;
   logic                      next_valid_r;
   pair_id_t                  next_entry_r;
+  logic                      decision_wait_r;  // the last frame's header is still undecided
+  logic                      hold_r;  // block 0 waits for the header of the frame of its tick
   logic                      start;
   logic                      cancel;
 
+  // A header split by a line gap is decided late. The output of the period that frame opened
+  // waits for the decision, so a mode change can still discard the block.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst) decision_wait_r <= 1'b0;
+    else if (i_frame_start) decision_wait_r <= 1'b1;
+    else if (i_hdr_decided) decision_wait_r <= 1'b0;
+  end
+
   // At the end of a window only an output that starts before that end goes ahead.
-  assign start  = pending_r && wait_r == '0;
+  assign start  = pending_r && wait_r == '0 && !(hold_r && decision_wait_r);
   assign cancel = i_switch && (i_switch_now ? !start : wait_r >= timer_t'(TICK_LEAD));
 
   // Output starts at max(c(b) + ceil(W * T), c(b + W)) + OFFSET. The due count holds the first
@@ -74,6 +89,7 @@ module msn_hd_sched_output
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst) begin
       pending_r <= 1'b0;
+      hold_r <= 1'b0;
       wait_r <= '0;
       slot_r <= '0;
       hdr_err_r <= 1'b0;
@@ -85,11 +101,13 @@ module msn_hd_sched_output
     end else begin
       if (i_tick && i_block0_valid) begin
         pending_r <= 1'b1;
+        hold_r <= i_tick_real;
         wait_r <= ((i_block0_due > timer_t'(OUT_PHASE_MIN)) ? i_block0_due :
             timer_t'(OUT_PHASE_MIN)) - 1'b1;
         slot_r <= i_block0_slot;
         hdr_err_r <= i_block0_hdr_err;
-        uncorrectable_r <= 1'b0;
+        // A header error leaves the mode of the block unconfirmed.
+        uncorrectable_r <= i_block0_hdr_err;
         own_valid_r <= i_check_own_valid;
         own_entry_r <= i_check_own_entry;
         next_valid_r <= i_check_next_valid;
@@ -219,6 +237,18 @@ module msn_hd_sched_output
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
                    i_tick && i_block0_valid |-> !pending_r)
   else $error("block 0 of a new period while the last one waits for output");
+
+  // Every frame start gets its header decision before the next one, and a held output has
+  // started by then.
+  a_decision_per_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+                   i_frame_start |-> !decision_wait_r && !(pending_r && hold_r))
+  else $error("frame start with the last decision missing or a held block 0 still waiting");
+
+  a_decision_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+                   i_hdr_decided |-> decision_wait_r && !i_frame_start)
+  else $error("header decision without a frame start");
 `endif
 
 endmodule

@@ -21,6 +21,7 @@ module msn_hd_scheduler
     input logic     [LATENCY_W-1:0] i_beat_stamp,
     input logic                     i_mode_notice,
     input mode_t                    i_notice_mode,
+    input logic                     i_hdr_decided,
 
     // CONFIGURATION
     input  logic [WINDOW_W-1:0]               i_cfg_window,
@@ -109,6 +110,7 @@ module msn_hd_scheduler
   logic                        switch;
   logic                        switch_now;
   logic                        period_tick;
+  logic                        period_tick_real;
   logic       [  WINDOW_W-1:0] window;
   logic       [  PASSES_W-1:0] passes;
   mode_t                       mode;
@@ -208,16 +210,20 @@ module msn_hd_scheduler
   // OUTPUT
   // The tick that ends a window opens no period.
   assign period_tick = tick && !switch;
+  assign period_tick_real = tick_real && !switch;
 
   msn_hd_sched_output u_output (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_srst             (i_srst),
       .i_tick             (period_tick),
+      .i_tick_real        (period_tick_real),
       .i_phase            (phase),
       .i_switch           (switch),
       .i_switch_now       (switch_now),
       .i_mode             (mode),
+      .i_frame_start      (i_frame_start),
+      .i_hdr_decided      (i_hdr_decided),
       .i_block0_valid     (block0_valid),
       .i_block0_slot      (block0_slot),
       .i_block0_due       (block0_due),

@@ -22,6 +22,7 @@ module msn_rx_deframer
     output logic     [     OUT_W-1:0] o_beat_data,
     output rx_beat_t                  o_beat,
     output logic                      o_beat_hdr_err,
+    output logic                      o_hdr_decided,
     output logic                      o_hdr_err,
     output logic                      o_lom,
     output logic                      o_mode_change,
@@ -277,6 +278,12 @@ module msn_rx_deframer
       .o_rx_mode_valid   (o_rx_mode_valid)
   );
 
+  // Flags each header decision in the cycle its fields reach the tracker outputs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst) o_hdr_decided <= 1'b0;
+    else o_hdr_decided <= hdr_valid;
+  end
+
   // BEAT OUTPUT
   // The first beat of a block takes the newest decision and later beats keep it.
   logic              block_emit_r;
@@ -369,6 +376,21 @@ module msn_rx_deframer
   a_header_within_three :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
                    hdr_valid && hdr_ok |-> hdr_errors <= ERR_W'(3));
+
+  // A loss is flagged with the word that ends the alignment word of its frame, so it reaches the
+  // tracker ahead of that frame's header. A loss between a decision and the first beat of its
+  // block would let the block of the loss frame through.
+  logic block_waits_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst) block_waits_r <= 1'b0;
+    else if (gearbox_valid && gearbox_first) block_waits_r <= 1'b0;
+    else if (o_hdr_decided && info_emit) block_waits_r <= 1'b1;
+  end
+
+  a_loss_before_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+                   i_loss |-> !block_waits_r && !(o_hdr_decided && info_emit));
 `endif
 
 endmodule

@@ -6,6 +6,7 @@ module tb_msn_hd_scheduler;
   localparam int MAX_FRAMES = 64;
   localparam longint MAX_CYCLES = 1_000_000;
   localparam longint FIRST_BEAT = 12;  // frame start word to the deframer's first beat
+  localparam longint DECISION = 7;  // aligner frame start to the header decision, continuous line
   localparam longint CHECK_LATENCY = 3;
   localparam longint OUT_BEAT_DELAY = 4;  // output start to the first beat of the window model
   localparam longint DISCARD_SPAN = 20;
@@ -17,54 +18,55 @@ module tb_msn_hd_scheduler;
   localparam longint FRAME_TICK = longint'(FRAME_TO_TICK);
 
   // DUT
-  logic                                   clk = 1'b0;
-  logic                                   rst_n;
-  logic                                   srst = 1'b0;
-  logic                                   frame_start;
-  logic                                   sync;
-  logic                                   loss;
-  logic                                   beat_valid;
-  rx_beat_t                               beat;
-  logic                                   beat_hdr_err;
-  logic      [LATENCY_W-1:0]              beat_stamp;
-  logic      [WINDOW_W-1:0]               cfg_window;
-  logic      [   NUM_M-1:0][PASSES_W-1:0] cfg_passes;
-  logic                                   cfg_wait;
-  logic                                   ingest_valid;
-  win_slot_t                              ingest_slot;
-  pair_id_t                               ingest_entry;
-  pair_id_t                               ingest_next_entry;
-  logic                                   ingest_first;
-  logic                                   ingest_clear;
-  logic                                   issue_valid;
-  pair_id_t                               issue_pair;
-  pair_id_t                               issue_prev;
-  logic                                   issue_prev_valid;
-  pair_id_t                               issue_next;
-  logic                                   issue_next_valid;
-  win_slot_t                              issue_slot;
-  win_slot_t                              issue_prev_slot;
-  logic      [   ROW_W-1:0]               issue_first;
-  m_sel_e                                 issue_m_sel;
-  t_sel_e                                 issue_t_sel;
-  logic                                   issue_zero_column;
-  logic                                   issue_final_column;
-  logic                                   check_valid;
-  pair_id_t                               check_pair;
-  logic      [   T_MAX-1:0]               check_synd_en;
-  logic                                   check_done;
-  logic                                   check_nonzero;
-  logic                                   out_start;
-  win_slot_t                              out_slot;
-  mode_t                                  out_mode;
-  logic                                   out_uncorrectable;
-  logic                                   out_valid;
-  rx_beat_t                               out_beat;
-  logic                                   out_hdr_err;
-  logic      [LATENCY_W-1:0]              out_stamp;
-  logic                                   discard;
-  win_slot_t                              discard_slot;
-  logic                                   lof_frame;
+  logic                                    clk = 1'b0;
+  logic                                    rst_n;
+  logic                                    srst = 1'b0;
+  logic                                    frame_start;
+  logic                                    hdr_decided;
+  logic                                    sync;
+  logic                                    loss;
+  logic                                    beat_valid;
+  rx_beat_t                                beat;
+  logic                                    beat_hdr_err;
+  logic      [LATENCY_W-1:0]               beat_stamp;
+  logic      [ WINDOW_W-1:0]               cfg_window;
+  logic      [    NUM_M-1:0][PASSES_W-1:0] cfg_passes;
+  logic                                    cfg_wait;
+  logic                                    ingest_valid;
+  win_slot_t                               ingest_slot;
+  pair_id_t                                ingest_entry;
+  pair_id_t                                ingest_next_entry;
+  logic                                    ingest_first;
+  logic                                    ingest_clear;
+  logic                                    issue_valid;
+  pair_id_t                                issue_pair;
+  pair_id_t                                issue_prev;
+  logic                                    issue_prev_valid;
+  pair_id_t                                issue_next;
+  logic                                    issue_next_valid;
+  win_slot_t                               issue_slot;
+  win_slot_t                               issue_prev_slot;
+  logic      [    ROW_W-1:0]               issue_first;
+  m_sel_e                                  issue_m_sel;
+  t_sel_e                                  issue_t_sel;
+  logic                                    issue_zero_column;
+  logic                                    issue_final_column;
+  logic                                    check_valid;
+  pair_id_t                                check_pair;
+  logic      [    T_MAX-1:0]               check_synd_en;
+  logic                                    check_done;
+  logic                                    check_nonzero;
+  logic                                    out_start;
+  win_slot_t                               out_slot;
+  mode_t                                   out_mode;
+  logic                                    out_uncorrectable;
+  logic                                    out_valid;
+  rx_beat_t                                out_beat;
+  logic                                    out_hdr_err;
+  logic      [LATENCY_W-1:0]               out_stamp;
+  logic                                    discard;
+  win_slot_t                               discard_slot;
+  logic                                    lof_frame;
 
   always #1 clk = ~clk;
 
@@ -83,6 +85,7 @@ module tb_msn_hd_scheduler;
       .i_beat_stamp        (beat_stamp),
       .i_mode_notice       (1'b0),
       .i_notice_mode       (MODE_RESET),
+      .i_hdr_decided       (hdr_decided),
       .i_cfg_window        (cfg_window),
       .i_cfg_passes        (cfg_passes),
       .o_cfg_wait          (cfg_wait),
@@ -730,6 +733,7 @@ module tb_msn_hd_scheduler;
       check_resp_at.delete();
     end
     frame_start = fs_at.exists(t);
+    hdr_decided = fs_at.exists(t - DECISION) && !srst;
     loss = loss_at.exists(t);
     if (loss_at.exists(t)) sync = 1'b0;
     if (sync_on_at.exists(t)) sync = 1'b1;
@@ -932,6 +936,8 @@ module tb_msn_hd_scheduler;
             out_start,
             out_slot
         );
+      // A header error marks the block whatever its syndromes.
+      if (fr[b].hdr_err) uncorr[b] = 1;
       if (out_uncorrectable !== uncorr[b] || out_mode != epoch_mode_of[b])
         $fatal(
             1,
@@ -956,7 +962,9 @@ module tb_msn_hd_scheduler;
           t,
           out_stamp,
           out_block,
-          stamp_of(out_block)
+          stamp_of(
+              out_block
+          )
       );
     if (out_valid && out_hdr_err !== fr[out_block].hdr_err)
       $fatal(

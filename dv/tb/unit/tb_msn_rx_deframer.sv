@@ -38,6 +38,7 @@ module tb_msn_rx_deframer;
   logic     [    BEAT_W-1:0] beat_data;
   rx_beat_t                  beat;
   logic                      beat_hdr_err;
+  logic                      hdr_decided;
   logic                      hdr_err;
   logic                      lom;
   logic                      mode_change;
@@ -61,6 +62,7 @@ module tb_msn_rx_deframer;
       .o_beat_data    (beat_data),
       .o_beat         (beat),
       .o_beat_hdr_err (beat_hdr_err),
+      .o_hdr_decided  (hdr_decided),
       .o_hdr_err      (hdr_err),
       .o_lom          (lom),
       .o_mode_change  (mode_change),
@@ -300,6 +302,33 @@ module tb_msn_rx_deframer;
     add_junk(LINE_W + $urandom_range(LINE_W));
   endfunction
 
+  // HEADER DECISION TIMING
+  // The decision pulse comes seven cycles after the word that ends the header reaches the
+  // deframer. With the aligner's five cycles this is D_H = 13 from the line.
+  localparam int DECISION_LAG = 7;
+  bit     decision_checks = 1'b1;
+  longint hdr_end_q              [$];
+  longint decide_q               [$];
+  int     seen_decisions = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && !srst && decision_checks) begin
+      if (hdr_decided) begin
+        if (decide_q.size() == 0 || decide_q[0] != longint'(cycles))
+          $fatal(
+              1,
+              "header decision in cycle %0d, expected %0d",
+              cycles,
+              decide_q.size() != 0 ? decide_q[0] : -1
+          );
+        void'(decide_q.pop_front());
+        seen_decisions++;
+      end else if (decide_q.size() != 0 && decide_q[0] <= longint'(cycles)) begin
+        $fatal(1, "header decision missing in cycle %0d", decide_q[0]);
+      end
+    end
+  end
+
   // ALIGNER MODEL
   always @(negedge clk) begin
     line_valid  = 1'b0;
@@ -314,7 +343,12 @@ module tb_msn_rx_deframer;
         frame_pos = LINE_POS_W'(start_q[0].pos - sent_bits);
         m_sel = start_q[0].m_sel;
         sync_level = 1'b1;
+        hdr_end_q.push_back(start_q[0].pos + longint'(HDR_W - 1));
         void'(start_q.pop_front());
+      end
+      if (hdr_end_q.size() != 0 && hdr_end_q[0] < sent_bits + LINE_W) begin
+        decide_q.push_back(longint'(cycles) + longint'(DECISION_LAG));
+        void'(hdr_end_q.pop_front());
       end
       if (loss_q.size() != 0 && loss_q[0] < sent_bits + LINE_W) begin
         loss = 1'b1;
@@ -790,6 +824,9 @@ module tb_msn_rx_deframer;
   task automatic test_soft_reset();
     mode_t  mode;
     frame_t frame;
+    // A reset can cut a header, so the decision timing is checked up to here.
+    decision_checks = 1'b0;
+    $display("header decisions on time: %0d", seen_decisions);
     for (int round = 0; round < 2; round++) begin
       mode = make_mode(round == 0 ? M_256 : M_448, random_t());
       add_junk_to_offset($urandom_range(LINE_W - 1), 1);
@@ -823,6 +860,7 @@ module tb_msn_rx_deframer;
   logic     [SD_SOFT_BEAT_W-1:0] sd_beat_data;
   rx_beat_t                      sd_beat;
   logic                          sd_beat_hdr_err;
+  logic                          sd_hdr_decided;
   logic                          sd_hdr_err;
   logic                          sd_lom;
   logic                          sd_mode_change;
@@ -848,6 +886,7 @@ module tb_msn_rx_deframer;
       .o_beat_data    (sd_beat_data),
       .o_beat         (sd_beat),
       .o_beat_hdr_err (sd_beat_hdr_err),
+      .o_hdr_decided  (sd_hdr_decided),
       .o_hdr_err      (sd_hdr_err),
       .o_lom          (sd_lom),
       .o_mode_change  (sd_mode_change),
