@@ -1228,11 +1228,13 @@ discarded without output, and the periods of the new mode start with that
 block. Let n be the first frame of the new mode and h(n) the cycle in which
 the line word holding header bit 127 of frame n is accepted. The decoder has
 the header decision of frame n from cycle h(n) + D_H with D_H = 13. The last
-period of the old mode ends in cycle E(n) = max(c(n) + D_P, h(n) + D_H). Slots
-of the old mode issue only in cycles before E(n), and only old blocks whose
-output starts before E(n) leave the window. A gap in the line between the
+period of the old mode ends in cycle E(n) = c(n) + D_P when
+h(n) + D_H <= c(n) + D_P - 3, and in cycle E(n) = h(n) + D_H otherwise,
+because the decoder prepares each period three cycles ahead of its start.
+Slots of the old mode issue only in cycles before E(n), and only old blocks
+whose output starts before E(n) leave the window. A gap in the line between the
 header of frame n and the rest of its block does not move E(n). A gap inside
-the header moves it later, and the slots of the old mode that issue after
+the header moves it, and the slots of the old mode that issue after
 c(n) + D_P then decode only blocks that are discarded, although their drops
 still count in ``CNT_DECODE_DROP``. With a continuous line h(n) is at most
 c(n) + 1, so E(n) = c(n) + D_P. W and the passes
