@@ -607,3 +607,57 @@ def test_receive_commits_apply_at_the_frame_and_the_empty_window():
             assert max(offsets) < sweep
     assert any(start >= start_cycle[7] + dm.D_P for start in per_period)
     assert max(cycle - second.periods[n] for cycle, n, *_ in result.logs[1].slots) < 3 * 16
+
+
+# HEADER ERRORS AND HEADER DECISIONS
+def test_a_header_error_marks_its_block():
+    mode = mm.mode_value(320, 3)
+    frames, sent = transmit(mode, [0, 0] + [40] * 12 + [0] * 10)
+    bits, starts = line_bits(frames)
+    target = 6
+    bits[starts[target] + np.array([70, 80, 90, 100])] ^= 1
+    result = receive(bits)
+    assert result.counters["hdr_err"] == 1 and result.counters["uncorr"] == 1
+    words, users, owners = result.words()
+    assert np.array_equal(words, sent_words(sent, result))
+    for n, (ob, _) in enumerate(owners):
+        assert users[n] == (ob.block.fields.mfi == target)
+        assert ob.block.uncorrectable == ob.block.frame.header_error
+
+
+def test_a_split_header_holds_the_output_and_the_old_window():
+    old, new = mm.mode_value(256, 2), mm.mode_value(256, 4)
+    counts = [0, 0, 30, 49, 49, 20, 10] + [0] * 12
+    frames, sent = transmit(old, counts, drains=(6, new))
+    first_new = 7 + mm.DRAIN_FRAMES
+    offset = (mm.HD_LINE_W - 64 - sum(len(f.bits) for f in frames[:first_new])) % mm.HD_LINE_W
+    bits, starts = line_bits(frames, offset=offset)
+    header_word = (starts[first_new] + mm.HDR_W - 1) // mm.HD_LINE_W
+    assert header_word == starts[first_new] // mm.HD_LINE_W + 1
+    gap = 300
+    result = receive(bits, gaps={header_word: gap})
+    old_window = result.windows[0]
+    last = old_window.blocks[-1]
+    header_cycle = header_word + 10 + gap
+    assert last.next_header == header_cycle
+    assert old_window.stop == header_cycle + dm.D_H > last.next_cycle + dm.D_P
+
+    assert all(blk.output_cycle is None or blk.output_cycle < old_window.stop
+               for blk in old_window.blocks)
+    words, users, _ = result.words()
+    assert np.array_equal(words, sent_words(sent, result)) and not users.any()
+
+    # without a mode change, block b waits for the header decision of frame b+W
+    frames, sent = transmit(old, [0, 0] + [30] * 14 + [0] * 8)
+    target = 12
+    offset = (mm.HD_LINE_W - 64 - sum(len(f.bits) for f in frames[:target])) % mm.HD_LINE_W
+    bits, starts = line_bits(frames, offset=offset)
+    header_word = (starts[target] + mm.HDR_W - 1) // mm.HD_LINE_W
+    result = receive(bits, gaps={header_word: gap})
+    window = result.windows[0]
+    w = dm.DecoderConfig().window
+    b = next(n for n, blk in enumerate(window.blocks) if blk.fields.mfi == target - w)
+    assert window.blocks[b].output_cycle == header_word + 10 + gap + dm.D_H
+    assert window.blocks[b - 1].output_cycle < header_word + 10
+    words, users, _ = result.words()
+    assert np.array_equal(words, sent_words(sent, result)) and not users.any()
