@@ -19,6 +19,7 @@ import msn_model as mm
 LINE_FILE = "rx_line_dump.txt"
 CLIENT_FILE = "rx_client_dump.txt"
 END_FILE = "rx_end.txt"
+SENT_FILE = "tx_client.hex"
 COUNTERS = ("corr_ones", "corr_zeros", "uncorr", "lof", "lof_frames", "lom", "hdr_err", "prbs_err",
             "bip_err", "sd_overrun", "rx_frames", "decode_drop", "rx_words")
 SETTLE_MARGIN = 256  # cycles after the last output start, on top of one frame period
@@ -124,6 +125,33 @@ def check_latency(result, got_cycles, compared, seed) -> tuple[list, dict]:
                              f"earlier blocks of mode 0x{key[0]:02x} with data from slot {key[1]}",
                              f"{delay} cycles")], delays
     return [], delays
+
+
+def output_errors(got_words: np.ndarray, sent_path: Path) -> str:
+    """Residual bit errors of the client output against the words taken by the transmitter.
+    Reported only, the model decides the result."""
+    sent = mm.read_client_file(sent_path)
+    if len(sent) == 0 or len(got_words) == 0:
+        return f"output bit errors: no words to compare ({len(got_words)} received, {len(sent)} sent)"
+    # A wrong payload count shifts every later word, so follow the word index in bits 31:0 when it
+    # names a sent word closer than the one in line.
+    weights = 1 << np.arange(32, dtype=np.int64)
+    index = got_words[:, :32].astype(np.int64) @ weights - int(sent[0, :32] @ weights)
+    offset, errors, differ = 0, 0, 0
+    for n, word in enumerate(got_words):
+        here = n + offset
+        bits = np.count_nonzero(word != sent[here]) if here < len(sent) else mm.CLIENT_W
+        named = int(index[n])
+        if named != here and 0 <= named < len(sent):
+            other = np.count_nonzero(word != sent[named])
+            if other < bits:
+                offset, bits = named - n, other
+        errors += int(bits)
+        differ += int(bits != 0)
+    text = f"output bit errors: {errors} in {len(got_words)} words ({differ} words differ)"
+    if len(sent) != len(got_words):
+        text += f", {len(sent)} words sent"
+    return text
 
 
 def compare_counters(result, end: dict, seed, unpredicted=()) -> list:
@@ -260,6 +288,8 @@ def main(argv=None) -> int:
 
     print(f"client words: {len(got_words)} received, {len(result.words()[0])} expected, "
           f"{compared} compared")
+    if (args.dump / SENT_FILE).exists():
+        print(output_errors(got_words, args.dump / SENT_FILE))
     if problems:
         print(f"first mismatch: {problems[0]}")
         for p in problems[1:]:
