@@ -860,9 +860,11 @@ def galois_reference(bits: np.ndarray, m: int, t: int, zero_column: bool, method
 def verify_captures(captures: list, method: str = "bm") -> tuple[list, dict]:
     """Check every captured decode with galois. Returns mismatches and statistics.
 
-    Decodes that corrected are checked by galois' BCH syndrome check on the corrected word. By
-    unique decoding within t errors, galois' decoder returns the same word. Failed decodes are
-    decoded again from their syndromes by galois, one run per distinct syndrome.
+    Decodes that corrected are checked by the syndromes S1 to S2t of the corrected word in galois'
+    field arithmetic, the parity checks of galois' BCH code, whose construction alone takes longer
+    than a whole check. By unique decoding within t errors, galois' decoder returns the same word.
+    Failed decodes are decoded again from their syndromes by galois, one run per distinct
+    syndrome.
     """
     mismatches = []
     stats = dict(decodes=len(captures), corrected=0, failed=0, distinct_failed=0)
@@ -870,8 +872,6 @@ def verify_captures(captures: list, method: str = "bm") -> tuple[list, dict]:
     for cap in captures:
         groups.setdefault((cap.m, cap.t), []).append(cap)
     for (m, t), caps in groups.items():
-        gf = galois_field()
-        code = galois_code(t)
         bits = np.stack([c.bits for c in caps])
         seq = _galois_syndromes(bits, m, t)
         parity = bits.sum(axis=1) & 1
@@ -888,7 +888,7 @@ def verify_captures(captures: list, method: str = "bm") -> tuple[list, dict]:
             fixed = bits[good].copy()
             for row, n in enumerate(good):
                 fixed[row, list(caps[n].positions)] ^= 1
-            residual = np.asarray(code.detect(gf.prime_subfield(fixed[:, :2 * m - 1])))
+            residual = np.asarray(_galois_syndromes(fixed, m, t)).any(axis=1)
             for row, n in enumerate(good):
                 cap = caps[n]
                 pos = cap.positions

@@ -109,6 +109,24 @@ def test_decode_matches_galois_bch(m, t):
     assert {(True, False), (True, True), (False, False)} <= outcomes
 
 
+def test_galois_check_flags_a_wrong_correction():
+    m, t = 384, 3
+    rng = np.random.default_rng(5)
+    md = mm.mode_info(mm.mode_value(m, t))
+    info = rng.integers(0, 2, (m, md.info_cols), dtype=np.uint8)
+    comps = mm.hd_components(None, mm.hd_encode(None, info, m, t))[:3].copy()
+    comps[:, [40, 500, 700]] ^= 1
+    stored = dm.syndromes(comps)
+    right = (40, 500, 700)
+    captures = [dm.Capture(m, t, comps[0], stored[0], False, True, right, 0),
+                dm.Capture(m, t, comps[1], stored[1], False, True, (40, 500, 701), 1),
+                dm.Capture(m, t, comps[2], stored[2], False, False, (), 2)]
+    mismatches, stats = dm.verify_captures(captures)
+    assert [(cap.cycle, what) for cap, what, _ in mismatches] == [
+        (1, "galois does not confirm the correction"), (2, "the model fails where galois decodes")]
+    assert stats["corrected"] == 2 and stats["failed"] == 1
+
+
 def test_decode_rules_on_chosen_syndromes():
     m, t = 256, 3
     zero = np.zeros(dm.PARITY + 1, dtype=np.int64)
