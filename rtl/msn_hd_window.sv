@@ -372,6 +372,62 @@ module msn_hd_window
                                       32'(i_commit_pair) < SLOTS && 32'(i_commit_prev) < SLOTS)
   else $error("commit pair %0d with predecessor %0d", i_commit_pair, i_commit_prev);
 
+  // A commit is a read-modify-write of its flip words with no forwarding, so a word touched by
+  // one commit must not be touched by another within the next two cycles. A word is named by
+  // its plane, its block slot, the component group first / E, the engine and the tile.
+  localparam int BLOCK_W = ROW_W - E_LOG;
+  localparam int HISTORY = 2;
+
+  logic  [HISTORY:1]                           hist_valid_r;
+  logic  [HISTORY:1][SLOT_ID_W-1:0]            hist_pair_r;
+  logic  [HISTORY:1][SLOT_ID_W-1:0]            hist_prev_r;
+  logic  [HISTORY:1][  BLOCK_W-1:0]            hist_block_r;
+  flip_t [HISTORY:1][        E-1:0][T_MAX-1:0] hist_flip_r;
+  logic                                        word_clash;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_valid_r <= '0;
+    end else begin
+      hist_valid_r <= {hist_valid_r[HISTORY-1:1], i_commit_valid};
+    end
+    hist_pair_r  <= {hist_pair_r[HISTORY-1:1], i_commit_pair};
+    hist_prev_r  <= {hist_prev_r[HISTORY-1:1], i_commit_prev};
+    hist_block_r <= {hist_block_r[HISTORY-1:1], i_commit_first[ROW_W-1:E_LOG]};
+    hist_flip_r  <= {hist_flip_r[HISTORY-1:1], flip_split};
+  end
+
+  always_comb begin
+    word_clash = 1'b0;
+    for (int d = 1; d <= HISTORY; d++) begin
+      if (i_commit_valid && hist_valid_r[d] && hist_block_r[d] == i_commit_first[ROW_W-1:E_LOG])
+      begin
+        for (int e = 0; e < E; e++) begin
+          for (int k = 0; k < T_MAX; k++) begin
+            for (int h = 0; h < T_MAX; h++) begin
+              if (flip_split[e][k].tile == hist_flip_r[d][e][h].tile) begin
+                word_clash |= flip_split[e][k].row_flip && hist_flip_r[d][e][h].row_flip
+                    && i_commit_pair == hist_pair_r[d];
+                word_clash |= flip_split[e][k].col_flip && hist_flip_r[d][e][h].col_flip
+                    && i_commit_prev == hist_prev_r[d];
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  flip_word_spacing_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !word_clash)
+  else
+    $error(
+        "commit to slot %0d / %0d, components from %0d, touches a flip word again",
+        i_commit_pair,
+        i_commit_prev,
+        i_commit_first
+    );
+
   for (genvar e = 0; e < E; e++) begin : g_pos_check
     for (genvar k = 0; k < T_MAX; k++) begin : g_flip
       commit_pos_a :
