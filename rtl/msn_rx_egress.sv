@@ -232,6 +232,21 @@ module msn_rx_egress
   a_mode_steady_in_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
                    accept && !i_beat.first |-> i_beat.mode == info_side.mode);
+
+  // The latency counter takes the payload count from the status in the cycle after
+  // o_block_out, so the count must be loaded then and held until the next block.
+  a_count_after_block_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+                   o_block_out |=> o_oh_status[SLOT_W-1:0] == $past(
+      count
+  ));
+
+  a_count_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) !$past(
+      o_block_out
+  ) |-> $stable(
+      o_oh_status[SLOT_W-1:0]
+  ));
 `endif
 
 endmodule
