@@ -194,6 +194,8 @@ module msn_hd_decoder
   );
 
   // ENGINE ARRAY
+  // The flush is the register block's RX soft reset flop and must reach the array through ports
+  // only, because the array meets timing with a 30% input budget on it.
   msn_hd_engine_array #(
       .E    (E),
       .PAIRS(PAIR_ENTRIES),
