@@ -242,11 +242,30 @@ module tb_msn_hd_syndrome_store #(
 
   op_c in_flight[$];
 
+  // CHAIN RESTART
+  // A chain-start block clears the entry that collected its predecessor's columns. Decodes of
+  // the predecessor's own pair issued before the clear still name that entry as their crossing,
+  // so the decoder drops those crossings for L_D + 2 cycles from the first beat. Here every cycle
+  // of that span commits row-half flips of the predecessor's pair with the crossing dropped as
+  // the decoder does, and the cleared entry must keep the all-zero predecessor.
+  localparam int DECODE_LATENCY = 16;
+  localparam int RESTART_SPAN = DECODE_LATENCY + 2;
+
+  int restart_wait;
+  int restart_entry;
+  int restart_source;
+
   // Control updates shared by the driven and the landed copy.
   function automatic void apply_control(int copy, op_c op);
     int m;
     if (!op.beat) return;
     m = m_of(op.m_sel);
+    if (copy == NOW && op.first && op.chain_start && pair_init[NOW][op.slot]
+        && col_src[NOW][op.slot] >= 0) begin
+      restart_wait   = RESTART_SPAN + 2;
+      restart_entry  = op.slot;
+      restart_source = col_src[NOW][op.slot];
+    end
     if (op.first) begin
       row_live[copy][op.slot] = 1'b1;
       row_done[copy][op.slot] = 1'b0;
@@ -340,6 +359,8 @@ module tb_msn_hd_syndrome_store #(
   int count_cross_next;
   int count_cross_prev;
   int count_cross_skipped;
+  int count_restart_commits;
+  int count_restart_flips;
   int count_parity_only;
   int count_compares;
   int count_reads;
@@ -559,9 +580,15 @@ module tb_msn_hd_syndrome_store #(
       drive_codeword_commit(op);
       return;
     end
-    if (rand_range(10) < 4) return;
-    for (int p = 0; p < SLOTS; p++) begin
-      if (pair_init[NOW][p] && row_live[NOW][p] && row_done[NOW][p]) eligible.push_back(p);
+    if (restart_wait > 0) restart_wait--;
+    if (restart_wait > 0 && pair_init[NOW][restart_source] && row_live[NOW][restart_source]
+        && row_done[NOW][restart_source]) begin
+      eligible.push_back(restart_source);
+    end else begin
+      if (rand_range(10) < 4) return;
+      for (int p = 0; p < SLOTS; p++) begin
+        if (pair_init[NOW][p] && row_live[NOW][p] && row_done[NOW][p]) eligible.push_back(p);
+      end
     end
     if (eligible.size() == 0) return;
     b = eligible[rand_range(eligible.size())];
@@ -579,6 +606,12 @@ module tb_msn_hd_syndrome_store #(
     commit_next_valid = next >= 0;
     commit_next = SLOT_IDX_W'(next >= 0 ? next : (b + 2) % SLOTS);
     if (!commit_prev_valid && !commit_next_valid) commit_next = SLOT_IDX_W'((b + 3) % SLOTS);
+    if (restart_wait > 0 && b == restart_source) begin
+      if (next >= 0) $fatal(1, "tb: restart source %0d still has a column entry", b);
+      commit_next = SLOT_IDX_W'(restart_entry);
+      commit_next_valid = 1'b0;
+      count_restart_commits++;
+    end
     lowest = prev >= 0 ? 0 : m;
     taken  = new[2 * m];
     for (int e = 0; e < E; e++) begin
@@ -604,6 +637,7 @@ module tb_msn_hd_syndrome_store #(
           op.toggle_col.push_back(pos - m);
           if (commit_next_valid) count_cross_next++;
           else count_cross_skipped++;
+          if (restart_wait > 0 && b == restart_source) count_restart_flips++;
         end else begin
           op.toggle_slot.push_back(prev);
           op.toggle_row.push_back(pos);
@@ -669,6 +703,7 @@ module tb_msn_hd_syndrome_store #(
     for (int i = 0; i < ORDER; i++) log_table[exp_table[i]] = i;
     codeword_phase = 1'b0;
     codeword_started = 1'b0;
+    restart_wait = 0;
     codeword_slot = 0;
     codeword_group = 0;
 
@@ -860,12 +895,14 @@ module tb_msn_hd_syndrome_store #(
     end
     $display("parity-only %0d compares %0d reads %0d checks %0d (nonzero %0d)", count_parity_only,
              count_compares, count_reads, count_checks, count_check_nonzero);
+    $display("restart crossings %0d in %0d commits", count_restart_flips, count_restart_commits);
     $display("codewords %0d checks passed by the mask %0d failed above S_3 %0d", count_codewords,
              count_mask_passed, count_mask_failed);
     if (count_chains < 2 || count_cross_next == 0 || count_cross_prev == 0
         || count_cross_skipped == 0 || count_parity_only == 0 || count_reads == 0
         || count_checks == 0 || count_check_nonzero == 0 || count_check_nonzero == count_checks
         || count_codewords == 0 || count_mask_passed == 0 || count_mask_failed == 0
+        || count_restart_flips == 0
         || min_blocks == 0) begin
       $fatal(1, "stimulus missed a case, raise +cycles");
     end
