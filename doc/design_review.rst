@@ -4,10 +4,11 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults that they could show. A second reading of the plan found five more
-cases (R2 rows), and specifying the receive mode change found one more
-(R3-1). The table keeps each failing case, its severity, the fix now
-in the specification and the test or run that covers it. "Not built yet"
-names the unit that will carry the test.
+cases (R2 rows), specifying the receive mode change found one more (R3-1),
+and a read of the landed HD decoder found the R4 rows. The table keeps each
+failing case, its severity, the fix now in the specification and the test or
+run that covers it. "Not built yet" names the unit that will carry the
+test.
 
 .. list-table::
    :header-rows: 1
@@ -192,3 +193,58 @@ names the unit that will carry the test.
        the first new header decoded or lost, none left, one lost, and a
        far-end restart into another t). Top level: ``rx_mode_lost_countdown``,
        not written yet.
+   * - R4-1
+     - t rises at one m and W + 1 or more new frames pass without two
+       adjacent decoded headers. The new-mode blocks that leave before the
+       switch are read in the old layout, and a t = 3 or t = 4 codeword is
+       also a t = 2 codeword, so such a block can leave with wrong words and
+       no ``o_rx_tuser``.
+     - serious (data corruption)
+     - Every output block whose own header was a header error is
+       uncorrectable whatever its syndromes (``o_rx_tuser``, one count in
+       ``CNT_UNCORR``). The scheduler takes the mark from the block's header
+       error flag.
+     - ``tb_msn_hd_scheduler`` (one frame in eight with a header error, mark
+       checked at every output start). Top level: ``rx_mode_t_rise``.
+   * - R4-2
+     - The first header of a new mode is split over two line words with a
+       long gap between them. The header decision comes after the old
+       window's next output has started, which cannot be taken back, and
+       ``a_switch_before_output`` fires.
+     - serious
+     - The deframer flags every header decision (13 cycles after the line
+       word that ends the header), and the scheduler holds block 0 of a
+       period opened by a frame start until that frame's decision. The old
+       window ends at c(n) + D_P, or at the decision when that comes later
+       than three cycles before c(n) + D_P. The assertion now checks that no
+       output has started since the frame start.
+     - ``tb_msn_rx_deframer`` checks the decision cycle of 2,199 headers,
+       with and without line gaps. Top level: ``rx_mode_split_header``,
+       ``rx_mode_gap``.
+   * - R4-3
+     - A loss declared after the deframer's header decision would let the
+       block of the loss frame through.
+     - minor
+     - The frame at which a loss is declared delivers no block and counts
+       nothing. The loss is flagged with the word that ends the alignment
+       word, so it always reaches the deframer before that frame's header
+       decision. ``a_loss_before_decision`` checks it.
+     - ``tb_msn_rx_deframer`` (loss two words after a frame start). Top
+       level: ``rx_case_loss_block``, ``rx_case_loss5``.
+   * - R4-4
+     - Unchecked contracts: the window store has no read-modify-write
+       forwarding, ``LATENCY`` takes the payload count one cycle after
+       ``o_block_out``, and crossings into an entry cleared by a chain
+       restart are dropped for L_D + 2 cycles.
+     - minor
+     - Assertion ``flip_word_spacing_a`` in the window store on its commit
+       inputs, assertions ``a_count_after_block_out`` and ``a_count_held`` in
+       the egress, where the count is loaded, and a restart span in the
+       syndrome store testbench. The engine array's
+       flush, timed with a 30% input budget, is the RX soft reset flop of the
+       register block, wired through ports only, so it is high in every
+       cycle in which the receive path is held.
+     - ``tb_msn_hd_window``, ``tb_msn_rx_egress``,
+       ``tb_msn_hd_syndrome_store`` (restart crossings dropped in every cycle
+       of the span, stored syndromes against the testbench's recomputation)
+       and every top-level decoder test.
