@@ -169,6 +169,7 @@ module tb_msn_hd_scheduler;
     bit     linked;
     bit     chain_start;
     bit     hdr_err;
+    longint hdr_delay;    // a line gap splits the header, so its decision and block come later
   } frame_t;
 
   typedef struct {
@@ -194,6 +195,7 @@ module tb_msn_hd_scheduler;
   } beat_ref_t;
 
   int        fs_at        [longint];
+  int        decision_at  [longint];
   int        loss_at      [longint];
   int        sync_on_at   [longint];
   beat_ref_t beat_at      [longint];
@@ -504,6 +506,12 @@ module tb_msn_hd_scheduler;
           if (pair_exists(b0, epoch, period_n)) exp_check[p+SPEC_L_D+1] = '{block: b0, own: 1};
           o = p - SPEC_D_P + SPEC_OFFSET;
           if (due[b0] > o) o = due[b0];
+          // the output waits for the header decision of the frame that opened the period
+          if (tick_real) begin
+            longint decided;
+            decided = fr[period_n+1].c + ALIGN_DELAY + DECISION + fr[period_n+1].hdr_delay + 1;
+            if (decided > o) o = decided;
+          end
           out_cycle[b0] = o;
           exp_out[o] = b0;
         end
@@ -569,28 +577,37 @@ module tb_msn_hd_scheduler;
       fr[n].linked = n != 0 && n != change_at;
       fr[n].chain_start = n == 0 || n == change_at;
       fr[n].hdr_err = ($urandom % 8) == 0;
+      fr[n].hdr_delay = 0;
       if (n > 0 && ($urandom % 100) < gap_percent) gaps += 1 + longint'($urandom) % 3;
       fr[n].c = scen_start + 40 + bitpos / 1280 + gaps;
       bitpos += frame_bits(fr[n].m_sel);
     end
   endtask
 
+  task automatic split_header(int n, longint delay);
+    fr[n].hdr_delay = delay;
+    for (int k = n + 1; k < nframes; k++) fr[k].c += delay;
+  endtask
+
   task automatic finish_plan();
     for (int n = 0; n < nframes; n++) begin
       longint span;
       span = (n + 1 < nframes) ? fr[n+1].c - fr[n].c : (frame_bits(fr[n].m_sel) + 1279) / 1280;
+      span -= fr[n].hdr_delay;
       nbeats[n] = m_of(fr[n].m_sel) / rows_of(fr[n].m_sel);
-      fb[n] = fr[n].c + FIRST_BEAT;
+      fb[n] = fr[n].c + FIRST_BEAT + fr[n].hdr_delay;
       lb[n] = fb[n] + (longint'(nbeats[n]) - 1) * span / longint'(nbeats[n]);
     end
     scen_end = fr[nframes-1].c + 400;
     fs_at.delete();
+    decision_at.delete();
     loss_at.delete();
     sync_on_at.delete();
     beat_at.delete();
     cfg_at.delete();
     for (int n = 0; n < nframes; n++) begin
       if (fr[n].fs) fs_at[fr[n].c+ALIGN_DELAY] = n;
+      if (fr[n].fs) decision_at[fr[n].c+ALIGN_DELAY+DECISION+fr[n].hdr_delay] = n;
       if (fr[n].loss) loss_at[fr[n].c+ALIGN_DELAY+longint'(fr[n].straddle)] = n;
       if (fr[n].sync_on) sync_on_at[fr[n].c+ALIGN_DELAY] = n;
       if (fr[n].emitted) begin
@@ -680,6 +697,16 @@ module tb_msn_hd_scheduler;
         fr[14].linked  = 0;
         cfg_q.push_back(make_cfg(0, 5, 3, 2, 3, 3, 4));
       end
+      8: begin
+        // Line gaps split two headers, one of the same mode and one of a new t at the same m,
+        // so the output of the period each opens waits for its late header decision.
+        scen_name   = "split_header";
+        gap_percent = 0;
+        plan_frames(34, M_256, T_2, 20, M_256, T_4);
+        split_header(10, 50);
+        split_header(20, 60);
+        cfg_q.push_back(make_cfg(0, 7, 2, 2, 3, 3, 4));
+      end
       5: begin
         // W = 7 to W = 5 waits for the mode change at frame 20 (m = 256 to m = 512)
         scen_name   = "mode_change";
@@ -710,6 +737,7 @@ module tb_msn_hd_scheduler;
     foreach (exp_check[c]) if (c >= scen_end) exp_check.delete(c);
     foreach (exp_out[c]) if (c >= scen_end) exp_out.delete(c);
     foreach (fs_at[c]) if (c >= scen_end) fs_at.delete(c);
+    foreach (decision_at[c]) if (c >= scen_end) decision_at.delete(c);
     foreach (loss_at[c]) if (c >= scen_end) loss_at.delete(c);
     foreach (sync_on_at[c]) if (c >= scen_end) sync_on_at.delete(c);
     foreach (beat_at[c]) if (c >= scen_end) beat_at.delete(c);
@@ -733,7 +761,7 @@ module tb_msn_hd_scheduler;
       check_resp_at.delete();
     end
     frame_start = fs_at.exists(t);
-    hdr_decided = fs_at.exists(t - DECISION) && !srst;
+    hdr_decided = decision_at.exists(t) && !srst;
     loss = loss_at.exists(t);
     if (loss_at.exists(t)) sync = 1'b0;
     if (sync_on_at.exists(t)) sync = 1'b1;
@@ -1065,7 +1093,7 @@ module tb_msn_hd_scheduler;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
-    for (int sc = 0; sc < 8; sc++) begin
+    for (int sc = 0; sc < 9; sc++) begin
       int lof_before;
       @(negedge clk);
       scen_start  = cyc + 2;
