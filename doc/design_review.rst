@@ -219,8 +219,11 @@ test.
        than three cycles before c(n) + D_P. The assertion now checks that no
        output has started since the frame start.
      - ``tb_msn_rx_deframer`` checks the decision cycle of 2,199 headers,
-       with and without line gaps. Top level: ``rx_mode_split_header``,
-       ``rx_mode_gap``.
+       with and without line gaps. ``tb_msn_hd_scheduler`` (scenario
+       ``split_header``: gaps of 50 and 60 cycles inside a header of the same
+       mode and inside the first header of a new t, outputs and discards
+       against the testbench's schedule). Top level:
+       ``rx_mode_split_header``, ``rx_mode_gap``.
    * - R4-3
      - A loss declared after the deframer's header decision would let the
        block of the loss frame through.
