@@ -15,11 +15,11 @@ package msn_hd_conflict_pkg;
 
   // FLIPS
   typedef struct packed {
-    logic             found;     // position returned by the engine
-    logic             commit;    // flip goes out with the commit unless the decode is dropped
-    logic             row_half;
-    logic [ROW_W-1:0] index;     // crossing component, which is also the row or column of the bit
-    pos_t             pos;
+    logic found;  // position returned by the engine
+    logic commit;  // found and not discarded, masked at the decision
+    logic row_half;
+    logic [ROW_W-1:0] index;  // crossing component, which is also the row or column of the bit
+    pos_t pos;
   } flip_t;
 
   // RECORD
@@ -52,6 +52,14 @@ package msn_hd_conflict_pkg;
       result.pos[1] = pos[0];
     end
     return result;
+  endfunction
+
+  // A position recorded exactly once has changed in flight, one recorded twice has not.
+  function automatic logic record_changed(record_t record, pos_t pos);
+    logic doubled;
+    doubled = record.count == tally_t'(2) && record.pos[0] == record.pos[1];
+    return (record.count == tally_t'(1) && record.pos[0] == pos)
+        || (record.count == tally_t'(2) && !doubled && (record.pos[0] == pos || record.pos[1] == pos));
   endfunction
 
 endpackage

@@ -10,6 +10,8 @@ module msn_hd_conflict_record
     localparam int E_IDX_W   = $clog2(E),
     localparam int T_IDX_W   = $clog2(T_MAX)
 ) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
     // slot in flight
     input  logic                               i_valid,
     input  logic    [PAIR_ID_W-1:0]            i_pair,
@@ -114,5 +116,46 @@ module msn_hd_conflict_record
       o_record[e] = record_merge(i_record[e], count, pos);
     end
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic record_shrinks;
+  logic kept_moves;
+  logic [E-1:0] lane_repeats;
+
+  for (genvar e = 0; e < E; e++) begin : g_lane_check
+    assign lane_repeats[e] = g_lane[e].count == tally_t'(2) && g_lane[e].pos[0] == g_lane[e].pos[1];
+  end
+
+  always_comb begin
+    record_shrinks = 1'b0;
+    kept_moves = 1'b0;
+    for (int e = 0; e < E; e++) begin
+      if (o_record[e].count < i_record[e].count) record_shrinks = 1'b1;
+      for (int k = 0; k < RECORD_KEEP; k++) begin
+        if (i_record[e].count > tally_t'(k) && o_record[e].pos[k] != i_record[e].pos[k]) begin
+          kept_moves = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_relation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(own) + int'(cross_row) + int'(cross_column) <= 1)
+  else $error("commit is both the same and a crossing pair of the slot");
+
+  a_count_grows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !record_shrinks)
+  else $error("record count fell");
+
+  a_kept_positions_stay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !kept_moves)
+  else $error("a kept position of the record changed");
+
+  a_distinct_in_one_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_repeats == '0)
+  else $error("one commit recorded one position twice");
+`endif
 
 endmodule

@@ -55,8 +55,8 @@ module msn_hd_engine_array
   // ages 2-11  engine, at most three dependent field multiplies per stage
   // age 12     half compare, crossing index (10-bit subtract), pair 1 discard
   // age 14     flips matched against the slot one cycle older, compares only
-  // age 15     decision: mask, 2-bit tally tree over E lanes, compare
-  // age 16     commit
+  // age 15     decision: flip select, 2-bit tally tree over E lanes, lane select, compare
+  // age 16     commit of the positions that the decision kept
   // A record takes one commit per cycle: hit decode, tally tree over E lanes, merge.
 
   // SIDEBAND PIPELINE
@@ -185,13 +185,12 @@ module msn_hd_engine_array
 
   // COMMIT REGISTERS
   logic                     decide_valid;
-  logic  [E-1:0]            decide_lanes;
+  logic  [E-1:0][T_MAX-1:0] decide_commit;
   logic  [E-1:0]            decide_drop;
   flip_t [E-1:0][T_MAX-1:0] decide_flip;
   logic                     commit_valid;
   pos_t                     commit_m;
   flip_t [E-1:0][T_MAX-1:0] commit_flip_r;
-  logic  [E-1:0]            commit_lanes_r;
   logic  [E-1:0]            commit_drop_r;
 
   assign decide_valid = valid_r[DECIDE_AGE] && !i_flush;
@@ -200,20 +199,18 @@ module msn_hd_engine_array
     for (int e = 0; e < E; e++) begin
       for (int t = 0; t < T_MAX; t++) begin
         decide_flip[e][t] = flip_r[DECIDE_AGE][e][t];
-        decide_flip[e][t].commit = flip_r[DECIDE_AGE][e][t].commit && decide_lanes[e];
+        decide_flip[e][t].commit = decide_commit[e][t];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      commit_flip_r  <= '0;
-      commit_lanes_r <= '0;
-      commit_drop_r  <= '0;
+      commit_flip_r <= '0;
+      commit_drop_r <= '0;
     end else begin
-      commit_flip_r  <= decide_flip;
-      commit_lanes_r <= decide_lanes;
-      commit_drop_r  <= decide_drop;
+      commit_flip_r <= decide_flip;
+      commit_drop_r <= decide_drop;
     end
   end
 
@@ -247,6 +244,8 @@ module msn_hd_engine_array
         .E    (E),
         .PAIRS(PAIRS)
     ) u_record (
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
         .i_valid            (slot_valid),
         .i_pair             (slot_pair),
         .i_first            (slot_first),
@@ -269,16 +268,24 @@ module msn_hd_engine_array
   end
 
   // NEIGHBOURING SLOTS
-  logic   [E-1:0][E-1:0] cross_hit;
-  logic   [E-1:0][E-1:0] cross_match;
-  tally_t [E-1:0]        own_count;
-  logic   [E-1:0]        own_match;
+  localparam int E_IDX_W = $clog2(E);
+  localparam int T_IDX_W = $clog2(T_MAX);
+  localparam int BLOCK_W = POS_W - E_IDX_W;
+
+  logic [      E-1:0][    E-1:0]              cross_hit;
+  logic [      E-1:0][    E-1:0][T_IDX_W-1:0] cross_select;
+  logic [      E-1:0][T_MAX-1:0]              found_valid;
+  logic [      E-1:0][T_MAX-1:0][E_IDX_W-1:0] found_lane;
+  logic [      E-1:0][T_MAX-1:0][  T_MAX-1:0] own_hit;
+  logic                                       own;
+  logic [BLOCK_W-1:0]                         base_block;
 
   msn_hd_conflict_pair #(
       .E    (E),
       .PAIRS(PAIRS)
   ) u_pair (
       .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
       .i_older_valid     (valid_r[DECIDE_AGE]),
       .i_older_pair      (pair_r[DECIDE_AGE]),
       .i_older_first     (first_r[DECIDE_AGE]),
@@ -293,24 +300,32 @@ module msn_hd_engine_array
       .i_newer_first     (first_r[DECIDE_AGE-1]),
       .i_newer_flip      (flip_r[DECIDE_AGE-1]),
       .o_cross_hit       (cross_hit),
-      .o_cross_match     (cross_match),
-      .o_own_count       (own_count),
-      .o_own_match       (own_match)
+      .o_cross_select    (cross_select),
+      .o_found_valid     (found_valid),
+      .o_found_lane      (found_lane),
+      .o_own_hit         (own_hit),
+      .o_own             (own),
+      .o_base_block      (base_block)
   );
 
   // DECISION
   msn_hd_conflict_decide #(
       .E(E)
   ) u_decide (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
       .i_valid       (decide_valid),
       .i_record      (record_r[DECIDE_AGE]),
       .i_flip        (flip_r[DECIDE_AGE]),
-      .i_commit_lanes(commit_lanes_r),
+      .i_commit_flip (commit_flip_r),
       .i_cross_hit   (cross_hit),
-      .i_cross_match (cross_match),
-      .i_own_count   (own_count),
-      .i_own_match   (own_match),
-      .o_lanes       (decide_lanes),
+      .i_cross_select(cross_select),
+      .i_found_valid (found_valid),
+      .i_found_lane  (found_lane),
+      .i_own_hit     (own_hit),
+      .i_own         (own),
+      .i_base_block  (base_block),
+      .o_commit      (decide_commit),
       .o_drop        (decide_drop)
   );
 
@@ -356,8 +371,6 @@ module msn_hd_engine_array
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  localparam int E_IDX_W = $clog2(E);
-
   pos_t issue_m;
   logic [$clog2(DECODE_LATENCY+1)-1:0] quiet_r;  // cycles since the last reset or flush, saturating
   logic [DECODE_LATENCY-1:0] issued_r;
@@ -370,6 +383,55 @@ module msn_hd_engine_array
   tally_t [DECIDE_AGE:1][E-1:0] record_count_past;
 
   assign issue_m = POS_W'(mode_m(i_issue_m_sel));
+
+  // Full record at commit
+  // One more record stage takes the commit of the decision cycle, so the record of a
+  // committing slot covers every cycle from its read to its commit.
+  record_t [E-1:0] record_full_nxt;
+  record_t [E-1:0] record_full_r;
+  logic commit_changed;
+  logic commit_over;
+
+  msn_hd_conflict_record #(
+      .E    (E),
+      .PAIRS(PAIRS)
+  ) u_record_full (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_valid            (valid_r[DECIDE_AGE]),
+      .i_pair             (pair_r[DECIDE_AGE]),
+      .i_first            (first_r[DECIDE_AGE]),
+      .i_record           (record_r[DECIDE_AGE]),
+      .i_commit_valid     (commit_valid),
+      .i_commit_pair      (pair_r[DECODE_LATENCY]),
+      .i_commit_first     (first_r[DECODE_LATENCY]),
+      .i_commit_next      (next_r[DECODE_LATENCY]),
+      .i_commit_next_valid(next_valid_r[DECODE_LATENCY]),
+      .i_commit_prev      (prev_r[DECODE_LATENCY]),
+      .i_commit_prev_valid(prev_valid_r[DECODE_LATENCY]),
+      .i_commit_m         (commit_m),
+      .i_commit_flip      (commit_flip_r),
+      .o_record           (record_full_nxt)
+  );
+
+  always_ff @(posedge i_clk) begin
+    record_full_r <= record_full_nxt;
+  end
+
+  always_comb begin
+    commit_changed = 1'b0;
+    commit_over = 1'b0;
+    for (int e = 0; e < E; e++) begin
+      for (int t = 0; t < T_MAX; t++) begin
+        if (o_commit_flip_valid[e][t] && record_changed(record_full_r[e], o_commit_pos[e][t])) begin
+          commit_changed = 1'b1;
+        end
+      end
+      if (record_full_r[e].count == tally_t'(TALLY_OVER) && o_commit_flip_valid[e] != '0) begin
+        commit_over = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     issued_r <= {issued_r[DECODE_LATENCY-2:0], i_issue_valid};
@@ -498,6 +560,14 @@ module msn_hd_engine_array
   a_record_in_component :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !record_outside)
   else $error("recorded position outside the component");
+
+  a_commit_unchanged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_valid |-> !commit_changed)
+  else $error("commit of a position that the record holds as changed in flight");
+
+  a_commit_within_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_valid |-> !commit_over)
+  else $error("commit of a decode with more than two recordings");
 
   a_record_keeps_growing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !record_shrinks)
