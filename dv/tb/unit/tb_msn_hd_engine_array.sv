@@ -34,7 +34,9 @@ module tb_msn_hd_engine_array;
 
   typedef enum int {
     KEPT,
-    DROP_MATCH,
+    AGREED,
+    DOUBLED,
+    DROP_OTHER,
     DROP_COUNT
   } verdict_e;
 
@@ -552,7 +554,9 @@ module tb_msn_hd_engine_array;
   int          count_decodes;
   int          count_flips;
   int          count_fail      [5];  // by decode_e
-  int          count_match;
+  int          count_agree;
+  int          count_partial;
+  int          count_other;
   int          count_count;
   int          count_discard;
   int          count_with_flips[3];  // by run
@@ -641,9 +645,27 @@ module tb_msn_hd_engine_array;
     return rec;
   endfunction
 
+  // Conflict rule of the specification: more than two recordings drop the decode, two at one
+  // position leave every position to commit, and otherwise every recorded position must be
+  // one of the decode's own, which are then left out.
+  function automatic verdict_e conflict_verdict(pos_list_t found, pos_list_t recorded,
+                                                output pos_list_t changed);
+    bit own;
+    changed = {};
+    if (recorded.size() > 2) return DROP_COUNT;
+    if (recorded.size() == 2 && recorded[0] == recorded[1]) return DOUBLED;
+    foreach (recorded[k]) begin
+      own = 1'b0;
+      foreach (found[i]) if (found[i] == recorded[k]) own = 1'b1;
+      if (!own) return DROP_OTHER;
+      changed.push_back(recorded[k]);
+    end
+    return (recorded.size() == 0) ? KEPT : AGREED;
+  endfunction
+
   function automatic void model_commit(slot_c s);
-    bit match;
-    pos_list_t keep;
+    bit skip;
+    pos_list_t changed;
     for (int e = 0; e < E; e++) begin
       s.recorded[e] = recorded_in(s, s.group * E + e);
       s.flips[e] = {};
@@ -652,32 +674,30 @@ module tb_msn_hd_engine_array;
         count_fail[int'(s.result[e])]++;
         continue;
       end
-      keep = {};
-      for (int i = 0; i < s.found[e].size(); i++) begin
-        if (s.final_column && s.found[e][i] < s.m) count_discard++;
-        else keep.push_back(s.found[e][i]);
-      end
-      match = 1'b0;
-      for (int i = 0; i < s.found[e].size(); i++) begin
-        for (int k = 0; k < s.recorded[e].size(); k++) begin
-          if (s.found[e][i] == s.recorded[e][k]) match = 1'b1;
-        end
-      end
-      if (match) s.verdict[e] = DROP_MATCH;
-      else if (s.recorded[e].size() > 2) s.verdict[e] = DROP_COUNT;
+      s.verdict[e] = conflict_verdict(s.found[e], s.recorded[e], changed);
       if (s.found[e].size() > 0) begin
         count_decodes++;
         count_with_flips[s.run]++;
       end
-      if (s.verdict[e] != KEPT) begin
+      if (s.verdict[e] == DROP_OTHER || s.verdict[e] == DROP_COUNT) begin
         if (s.found[e].size() > 0) begin
           s.drops++;
-          if (s.verdict[e] == DROP_MATCH) count_match++;
+          if (s.verdict[e] == DROP_OTHER) count_other++;
           else count_count++;
           count_run_drops[s.run]++;
         end
-      end else begin
-        s.flips[e] = keep;
+        continue;
+      end
+      if (s.verdict[e] == AGREED) begin
+        count_agree++;
+        if (changed.size() < s.found[e].size()) count_partial++;
+      end
+      for (int i = 0; i < s.found[e].size(); i++) begin
+        skip = 1'b0;
+        foreach (changed[k]) if (changed[k] == s.found[e][i]) skip = 1'b1;
+        if (skip) continue;
+        if (s.final_column && s.found[e][i] < s.m) count_discard++;
+        else s.flips[e].push_back(s.found[e][i]);
       end
     end
   endfunction
@@ -953,7 +973,7 @@ module tb_msn_hd_engine_array;
     slot_c s;
     int lane_count;
     int lane_zero;
-    int fixed_list[10][4];
+    int fixed_list[18][4];
 
     m  = M_MIN;
     g0 = next_block;
@@ -962,10 +982,28 @@ module tb_msn_hd_engine_array;
 
     // row and column claim one bit, in neighbouring slots both ways (A, B), the second read in
     // the commit cycle of the first (C) and one cycle later (D)
+    // The second decode of A, B and C has one more error of its own, which it commits alone.
     toggle(g0 + 1, 5, 37);
+    toggle(g0 + 2, 37, 200);
     toggle(g0 + 1, 40, 70);
+    toggle(g0 + 1, 40, 9);
     toggle(g0 + 1, 100, 190);
+    toggle(g0 + 2, 190, 3);
     toggle(g0 + 1, 130, 150);
+    // one component decoded twice, the first with its column half discarded, in neighbouring
+    // slots (J) and 8 cycles apart (K)
+    toggle(g0 + 1, 60, 230);
+    toggle(g0 + 2, 230, 11);
+    toggle(g0 + 1, 20, 133);
+    toggle(g0 + 2, 133, 12);
+    // a crossing decode flips a bit that a miscorrecting decode in flight did not find (L)
+    for (int col = 0; col < m - 1; col++) begin
+      if (col == 20 || col == 21) continue;
+      known = {170, m + 20, m + 21, m + col};
+      if (complete_codeword(m, known, x, y)) break;
+    end
+    if (!complete_codeword(m, known, x, y)) $fatal(1, "no completion for L");
+    foreach (known[i]) error_at(g0 + 2, 164, known[i]);
     // two errors in one row, component decoded twice 8 cycles apart (E)
     toggle(g0 + 2, 20, 3);
     toggle(g0 + 2, 20, 99);
@@ -1044,6 +1082,16 @@ module tb_msn_hd_engine_array;
     plan_idle(20);
     plan_slot(g0, 2, 1'b0, "Z1", RUN_DIRECTED);
     plan_idle(20);
+    plan_slot(g0 + 2, 14, 1'b1, "J1", RUN_DIRECTED);
+    plan_slot(g0 + 2, 14, 1'b0, "J2", RUN_DIRECTED);
+    plan_idle(20);
+    plan_slot(g0 + 2, 8, 1'b1, "K1", RUN_DIRECTED);
+    plan_idle(7);
+    plan_slot(g0 + 2, 8, 1'b0, "K2", RUN_DIRECTED);
+    plan_idle(20);
+    plan_slot(g0 + 1, 10, 1'b0, "L1", RUN_DIRECTED);
+    plan_slot(g0 + 2, 10, 1'b0, "L2", RUN_DIRECTED);
+    plan_idle(20);
     plan_slot(g0 + 1, 12, 1'b0, "X1", RUN_DIRECTED);
     plan_idle(9);
     wait_plan();
@@ -1057,20 +1105,26 @@ module tb_msn_hd_engine_array;
     drain();
 
     expect_lane("A1", 5, KEPT, 1);
-    expect_lane("A2", 5, DROP_MATCH, 0);
+    expect_lane("A2", 5, AGREED, 1);
     expect_lane("B1", 6, KEPT, 1);
-    expect_lane("B2", 8, DROP_MATCH, 0);
+    expect_lane("B2", 8, AGREED, 1);
     expect_lane("C1", 4, KEPT, 1);
-    expect_lane("C2", 14, DROP_MATCH, 0);
+    expect_lane("C2", 14, AGREED, 1);
     expect_lane("D1", 2, KEPT, 1);
     expect_lane("D2", 6, KEPT, 0);
     expect_lane("E1", 4, KEPT, 2);
-    expect_lane("E2", 4, DROP_MATCH, 0);
+    expect_lane("E2", 4, AGREED, 0);
     expect_lane("F2", 8, DROP_COUNT, 0);
     expect_lane("G3", 8, DROP_COUNT, 0);
     expect_lane("H1", 8, KEPT, 1);
     expect_lane("I1", 4, KEPT, 1);
-    expect_lane("I2", 4, DROP_MATCH, 0);
+    expect_lane("I2", 4, AGREED, 0);
+    expect_lane("J1", 6, KEPT, 1);
+    expect_lane("J2", 6, AGREED, 1);
+    expect_lane("K1", 5, KEPT, 1);
+    expect_lane("K2", 5, AGREED, 1);
+    expect_lane("L1", 10, KEPT, 1);
+    expect_lane("L2", 4, DROP_OTHER, 0);
     expect_lane("X2", 10, KEPT, 1);
     expect_lane("X3", 8, KEPT, 0);
     s = slots_by_label["F2"];
@@ -1080,8 +1134,15 @@ module tb_msn_hd_engine_array;
     s = slots_by_label["H1"];
     if (s.found[8].size() != 2 || s.flips[8][0] != m + 7) $fatal(1, "case H not set up");
     s = slots_by_label["I2"];
-    if (s.drops != 1 || s.found[4].size() != 1 || s.found[4][0] >= m)
+    if (s.drops != 0 || s.found[4].size() != 1 || s.found[4][0] >= m)
       $fatal(1, "case I not set up");
+    s = slots_by_label["J2"];
+    if (s.found[6].size() != 2 || s.flips[6][0] != 60) $fatal(1, "case J not set up");
+    s = slots_by_label["K2"];
+    if (s.found[5].size() != 2 || s.flips[5][0] != 20) $fatal(1, "case K not set up");
+    s = slots_by_label["L2"];
+    if (s.drops != 1 || s.found[4].size() != 2 || s.recorded[4].size() != 1)
+      $fatal(1, "case L not set up");
     s = slots_by_label["Z1"];
     if (s.result[8] != FAIL_ZERO_COLUMN) begin
       $fatal(1, "case Z: %s instead of the zero-half failure", s.result[8].name());
@@ -1093,8 +1154,16 @@ module tb_msn_hd_engine_array;
     // block offset, row, column, and whether the bit must end corrected
     fixed_list = '{
         '{1, 5, 37, 1},
+        '{2, 37, 200, 1},
         '{1, 40, 70, 1},
+        '{1, 40, 9, 1},
         '{1, 100, 190, 1},
+        '{2, 190, 3, 1},
+        '{1, 60, 230, 1},
+        '{2, 230, 11, 1},
+        '{1, 20, 133, 1},
+        '{2, 133, 12, 1},
+        '{1, 170, 164, 1},
         '{1, 130, 150, 1},
         '{2, 20, 3, 1},
         '{2, 20, 99, 1},
@@ -1112,8 +1181,9 @@ module tb_msn_hd_engine_array;
     end
     $display("directed cases passed with %0d drops: DR-2 neighbours both ways and same-cycle read,",
              lane_count);
-    $display("  DR-1 repeat, more than two recorded in one and in two commits, pair 1 discard");
-    $display("  and a pair 1 drop with every position discarded,");
+    $display("  each agreeing with one more own flip, DR-1 repeat, repeats after a discard,");
+    $display("  more than two recorded in one and in two commits, a recording not its own,");
+    $display("  pair 1 discard and a pair 1 agreement with every position discarded,");
     $display("  zero half, flush");
   endtask
 
@@ -1203,6 +1273,313 @@ module tb_msn_hd_engine_array;
     drain();
   endtask
 
+  // DECISION UNIT
+  // The pair match and the decision of the array are driven here with records that the array
+  // never builds itself. With L_D fixed, two commits of one bit are more than L_D cycles apart,
+  // so no decode in flight sees one bit flipped twice, and the double and the third recording
+  // after a double are reachable only from these ports.
+  localparam int E_IDX_W = $clog2(E);
+  localparam int T_IDX_W = $clog2(T_MAX);
+  localparam int BLOCK_W = POS_W - E_IDX_W;
+  localparam int UNIT_M = 256;
+  localparam int UNIT_PAIR = 4;
+
+  typedef enum int {
+    REL_OWN,
+    REL_ROW,
+    REL_COLUMN,
+    REL_NONE
+  } relation_e;
+
+  logic                                                                 unit_older_valid;
+  logic                         [PAIR_ID_W-1:0]                         unit_older_pair;
+  logic                         [    ROW_W-1:0]                         unit_older_first;
+  logic                         [PAIR_ID_W-1:0]                         unit_older_next;
+  logic                         [PAIR_ID_W-1:0]                         unit_older_prev;
+  logic                                                                 unit_newer_valid;
+  logic                         [    ROW_W-1:0]                         unit_newer_first;
+  msn_hd_conflict_pkg::flip_t   [        E-1:0][T_MAX-1:0]              unit_older_flip;
+  msn_hd_conflict_pkg::flip_t   [        E-1:0][T_MAX-1:0]              unit_newer_flip;
+  msn_hd_conflict_pkg::flip_t   [        E-1:0][T_MAX-1:0]              unit_commit_flip;
+  msn_hd_conflict_pkg::record_t [        E-1:0]                         unit_record;
+  logic                                                                 unit_decide_valid;
+  logic                         [        E-1:0][    E-1:0]              unit_cross_hit;
+  logic                         [        E-1:0][    E-1:0][T_IDX_W-1:0] unit_cross_select;
+  logic                         [        E-1:0][T_MAX-1:0]              unit_found_valid;
+  logic                         [        E-1:0][T_MAX-1:0][E_IDX_W-1:0] unit_found_lane;
+  logic                         [        E-1:0][T_MAX-1:0][  T_MAX-1:0] unit_own_hit;
+  logic                                                                 unit_own;
+  logic                         [  BLOCK_W-1:0]                         unit_base_block;
+  logic                         [        E-1:0][T_MAX-1:0]              unit_commit;
+  logic                         [        E-1:0]                         unit_drop;
+
+  msn_hd_conflict_pair #(
+      .E    (E),
+      .PAIRS(PAIRS)
+  ) u_unit_pair (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_older_valid     (unit_older_valid),
+      .i_older_pair      (unit_older_pair),
+      .i_older_first     (unit_older_first),
+      .i_older_next      (unit_older_next),
+      .i_older_next_valid(1'b1),
+      .i_older_prev      (unit_older_prev),
+      .i_older_prev_valid(1'b1),
+      .i_older_m         (POS_W'(UNIT_M)),
+      .i_older_flip      (unit_older_flip),
+      .i_newer_valid     (unit_newer_valid),
+      .i_newer_pair      (PAIR_ID_W'(UNIT_PAIR)),
+      .i_newer_first     (unit_newer_first),
+      .i_newer_flip      (unit_newer_flip),
+      .o_cross_hit       (unit_cross_hit),
+      .o_cross_select    (unit_cross_select),
+      .o_found_valid     (unit_found_valid),
+      .o_found_lane      (unit_found_lane),
+      .o_own_hit         (unit_own_hit),
+      .o_own             (unit_own),
+      .o_base_block      (unit_base_block)
+  );
+
+  msn_hd_conflict_decide #(
+      .E(E)
+  ) u_unit_decide (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_valid       (unit_decide_valid),
+      .i_record      (unit_record),
+      .i_flip        (unit_newer_flip),
+      .i_commit_flip (unit_commit_flip),
+      .i_cross_hit   (unit_cross_hit),
+      .i_cross_select(unit_cross_select),
+      .i_found_valid (unit_found_valid),
+      .i_found_lane  (unit_found_lane),
+      .i_own_hit     (unit_own_hit),
+      .i_own         (unit_own),
+      .i_base_block  (unit_base_block),
+      .o_commit      (unit_commit),
+      .o_drop        (unit_drop)
+  );
+
+  int count_unit[5];  // by verdict_e
+  int count_unit_double_new;
+  int count_unit_double_third;
+  int count_unit_lanes;
+
+  // Where a flip of older lane c at position s lands in the newer slot: lane and position.
+  function automatic bit unit_land(relation_e relation, int older_first, int newer_first, int c,
+                                   int s, output int lane, output int q);
+    int j;
+    j = older_first + c;
+    lane = -1;
+    q = -1;
+    if (relation == REL_OWN) begin
+      lane = c;
+      q = s;
+    end else if (relation == REL_ROW && s >= UNIT_M && s - UNIT_M >= newer_first
+                 && s - UNIT_M < newer_first + E) begin
+      lane = s - UNIT_M - newer_first;
+      q = j;
+    end else if (relation == REL_COLUMN && s < UNIT_M && s >= newer_first
+                 && s < newer_first + E) begin
+      lane = s - newer_first;
+      q = UNIT_M + j;
+    end
+    return lane >= 0;
+  endfunction
+
+  function automatic bit in_list(pos_list_t list, int value);
+    foreach (list[i]) if (list[i] == value) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int pick(pos_list_t list);
+    return list[$urandom_range(list.size()-1)];
+  endfunction
+
+  // One vector: the older slot's flips and the newer slot's positions, registered by the pair
+  // match, then the record and the older slot's commit mask at the decision.
+  task automatic unit_vector(int style);
+    relation_e relation;
+    int older_first;
+    int newer_first;
+    int lane;
+    int q;
+    int s;
+    int flips;
+    int count;
+    pos_list_t older_pos[E];
+    pos_list_t landed[E];  // positions of each newer lane that the older slot flips
+    pos_list_t committed[E];  // the part of them that commits
+    pos_list_t found[E];
+    pos_list_t recorded;
+    pos_list_t changed;
+    verdict_e verdict;
+    bit expect_commit;
+    bit expect_drop;
+    bit double_new;
+
+    relation = relation_e'($urandom_range(3));
+    if (style != 0) relation = REL_ROW;
+    newer_first = E * $urandom_range(UNIT_M / E - 1);
+    older_first = (relation == REL_OWN) ? newer_first : E * $urandom_range(UNIT_M / E - 1);
+    unit_older_valid = 1'b1;
+    unit_newer_valid = 1'b1;
+    unit_newer_first = ROW_W'(newer_first);
+    unit_older_first = ROW_W'(older_first);
+    case (relation)
+      REL_OWN: unit_older_pair = PAIR_ID_W'(UNIT_PAIR);
+      REL_ROW: unit_older_pair = PAIR_ID_W'(UNIT_PAIR - 1);
+      REL_COLUMN: unit_older_pair = PAIR_ID_W'(UNIT_PAIR + 1);
+      default: unit_older_pair = PAIR_ID_W'(UNIT_PAIR + 3);
+    endcase
+    unit_older_next = unit_older_pair + 1'b1;
+    unit_older_prev = unit_older_pair - 1'b1;
+
+    // older slot
+    for (int c = 0; c < E; c++) begin
+      older_pos[c] = {};
+      flips = $urandom_range(T_MAX);
+      while (older_pos[c].size() < flips) begin
+        if ($urandom_range(1) == 0) begin
+          s = $urandom_range(2 * UNIT_M - 1);
+        end else if (relation == REL_COLUMN) begin
+          s = newer_first + $urandom_range(E - 1);
+        end else begin
+          s = UNIT_M + newer_first + $urandom_range(E - 1);
+        end
+        if (!in_list(older_pos[c], s)) older_pos[c].push_back(s);
+      end
+    end
+    for (int e = 0; e < E; e++) begin
+      landed[e] = {};
+      committed[e] = {};
+    end
+    for (int c = 0; c < E; c++) begin
+      for (int t = 0; t < T_MAX; t++) begin
+        unit_older_flip[c][t]  = '0;
+        unit_commit_flip[c][t] = '0;
+        if (t >= older_pos[c].size()) continue;
+        s = older_pos[c][t];
+        unit_older_flip[c][t].found = 1'b1;
+        unit_older_flip[c][t].commit = $urandom_range(7) != 0;
+        unit_older_flip[c][t].row_half = s >= UNIT_M;
+        unit_older_flip[c][t].index = ROW_W'((s >= UNIT_M) ? s - UNIT_M : s);
+        unit_older_flip[c][t].pos = POS_W'(s);
+        unit_commit_flip[c][t] = unit_older_flip[c][t];
+        unit_commit_flip[c][t].commit = unit_older_flip[c][t].commit && $urandom_range(3) != 0;
+        if (unit_older_flip[c][t].commit && unit_land(
+                relation, older_first, newer_first, c, s, lane, q
+            )) begin
+          landed[lane].push_back(q);
+          if (unit_commit_flip[c][t].commit) committed[lane].push_back(q);
+        end
+      end
+    end
+
+    // newer slot and its record
+    for (int e = 0; e < E; e++) begin
+      found[e] = {};
+      flips = $urandom_range(T_MAX);
+      while (found[e].size() < flips) begin
+        if (landed[e].size() > 0 && $urandom_range(1) == 0) s = pick(landed[e]);
+        else s = $urandom_range(2 * UNIT_M - 1);
+        if (!in_list(found[e], s)) found[e].push_back(s);
+      end
+      for (int u = 0; u < T_MAX; u++) begin
+        unit_newer_flip[e][u] = '0;
+        if (u >= found[e].size()) continue;
+        unit_newer_flip[e][u].found = 1'b1;
+        unit_newer_flip[e][u].commit = $urandom_range(7) != 0;
+        unit_newer_flip[e][u].row_half = found[e][u] >= UNIT_M;
+        unit_newer_flip[e][u].index = ROW_W'(
+            (found[e][u] >= UNIT_M) ? found[e][u] - UNIT_M : found[e][u]);
+        unit_newer_flip[e][u].pos = POS_W'(found[e][u]);
+      end
+      count = $urandom_range(3);
+      if (style == 1) count = 2;
+      if (style == 2) count = 1;
+      unit_record[e].count = 2'(count);
+      for (int k = 0; k < 2; k++) begin
+        case ($urandom_range(
+            3
+        ))
+          0: s = (found[e].size() > 0) ? pick(found[e]) : $urandom_range(2 * UNIT_M - 1);
+          1: s = (landed[e].size() > 0) ? pick(landed[e]) : $urandom_range(2 * UNIT_M - 1);
+          default: s = $urandom_range(2 * UNIT_M - 1);
+        endcase
+        unit_record[e].pos[k] = POS_W'(s);
+      end
+      // doubles in the record, and the kept position flipped again by the commit
+      if (style == 1 || $urandom_range(3) == 0) unit_record[e].pos[1] = unit_record[e].pos[0];
+      if ((style == 2 || $urandom_range(3) == 0) && committed[e].size() > 0) begin
+        unit_record[e].pos[0] = POS_W'(pick(committed[e]));
+      end
+    end
+
+    @(negedge clk);
+    unit_decide_valid = 1'b1;
+    @(posedge clk);
+
+    for (int e = 0; e < E; e++) begin
+      recorded = {};
+      for (int k = 0; k < count_min(int'(unit_record[e].count), 2); k++) begin
+        recorded.push_back(int'(unit_record[e].pos[k]));
+      end
+      if (unit_record[e].count == 2'd3) recorded.push_back(-1);
+      double_new = recorded.size() == 1 && committed[e].size() == 1
+          && committed[e][0] == recorded[0];
+      foreach (committed[e][i]) recorded.push_back(committed[e][i]);
+      verdict = conflict_verdict(found[e], recorded, changed);
+      count_unit[int'(verdict)]++;
+      if (double_new && verdict == DOUBLED) count_unit_double_new++;
+      if (unit_record[e].count >= 2'd2 && unit_record[e].pos[0] == unit_record[e].pos[1]
+          && recorded.size() == 3) begin
+        count_unit_double_third++;
+      end
+      count_unit_lanes++;
+      expect_drop = (verdict == DROP_OTHER || verdict == DROP_COUNT) && found[e].size() > 0;
+      if (unit_drop[e] != expect_drop) begin
+        $fatal(1, "decision unit lane %0d: drop %0b, expected %0b (%s, found %p, recorded %p)", e,
+               unit_drop[e], expect_drop, verdict.name(), found[e], recorded);
+      end
+      for (int u = 0; u < T_MAX; u++) begin
+        expect_commit = u < found[e].size() && unit_newer_flip[e][u].commit
+            && (verdict == KEPT || verdict == AGREED || verdict == DOUBLED)
+            && !in_list(changed, found[e][u]);
+        if (unit_commit[e][u] != expect_commit) begin
+          $fatal(1, "decision unit lane %0d position %0d: commit %0b, expected %0b (%s, %s)", e, u,
+                 unit_commit[e][u], expect_commit, relation.name(),
+                 $sformatf("found %p, recorded %p", found[e], recorded));
+        end
+      end
+    end
+    @(negedge clk);
+    unit_decide_valid = 1'b0;
+    unit_older_valid  = 1'b0;
+    unit_newer_valid  = 1'b0;
+  endtask
+
+  function automatic int count_min(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  task automatic decision_unit(int vectors);
+    // doubles in the record, the kept position flipped back by the commit, then random
+    for (int i = 0; i < 20; i++) unit_vector(1);
+    for (int i = 0; i < 20; i++) unit_vector(2);
+    for (int i = 0; i < vectors; i++) unit_vector(0);
+    $display("decision unit: %0d lanes, kept %0d agreed %0d doubled %0d (%0d by the commit),",
+             count_unit_lanes, count_unit[int'(KEPT)], count_unit[int'(AGREED)],
+             count_unit[int'(DOUBLED)], count_unit_double_new);
+    $display("  not own %0d, more than two %0d (%0d a third after a double)",
+             count_unit[int'(DROP_OTHER)], count_unit[int'(DROP_COUNT)], count_unit_double_third);
+    if (count_unit[int'(DOUBLED)] < 20 || count_unit_double_new < 10 || count_unit_double_third < 10
+        || count_unit[int'(AGREED)] < 20 || count_unit[int'(DROP_OTHER)] < 20) begin
+      $fatal(1, "decision unit stimulus missed a case");
+    end
+  endtask
+
   // MAIN
   int seed;
   int chains;
@@ -1250,10 +1627,23 @@ module tb_msn_hd_engine_array;
     ingest_m_sel = '0;
     ingest_row = '0;
     ingest_data = '0;
+    unit_older_valid = 1'b0;
+    unit_newer_valid = 1'b0;
+    unit_decide_valid = 1'b0;
+    unit_older_flip = '0;
+    unit_newer_flip = '0;
+    unit_commit_flip = '0;
+    unit_record = '0;
+    unit_older_first = '0;
+    unit_newer_first = '0;
+    unit_older_pair = '0;
+    unit_older_next = '0;
+    unit_older_prev = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
     directed_cases();
+    decision_unit(400);
 
     for (int c = 0; c < chains; c++) begin
       m = M_MIN + M_STEP * ((seed + c) % M_NUM);
@@ -1275,10 +1665,13 @@ module tb_msn_hd_engine_array;
     $display("failures: degree %0d roots %0d count %0d zero half %0d; discarded %0d",
              count_fail[int'(FAIL_DEGREE)], count_fail[int'(FAIL_ROOTS)],
              count_fail[int'(FAIL_COUNT)], count_fail[int'(FAIL_ZERO_COLUMN)], count_discard);
-    $display("drops: position match %0d, more than two %0d", count_match, count_count);
+    $display(
+        "agreements %0d (%0d with flips left to commit); drops: not own %0d, more than two %0d",
+        count_agree, count_partial, count_other, count_count);
     $display("reference decodes: %0d settled by the error pattern, %0d beyond t + 1", count_known,
              count_searched);
-    if (count_match < 5 || count_count < 2 || count_discard == 0 || count_fail[int'(FAIL_COUNT)]
+    if (count_agree < 5 || count_partial < 5 || count_other == 0 || count_count < 2
+        || count_discard == 0 || count_fail[int'(FAIL_COUNT)]
         + count_fail[int'(FAIL_DEGREE)] + count_fail[int'(FAIL_ROOTS)] == 0
         || count_fail[int'(FAIL_ZERO_COLUMN)] == 0 || count_run_drops[RUN_RANDOM] == 0) begin
       $fatal(1, "stimulus missed a case");
