@@ -858,7 +858,7 @@ task automatic test_rx_cfg_traffic(real error_rate);
   while (monitor.segment_frames <= index) @(posedge i_clk);
   rx_frame_edge(monitor.frames[segment_first_frame()+index], next_edge);
   rx_wait_applied("same W", next_edge, applied);
-  if (applied > next_edge + RX_APPLY_CYCLES + RX_POLL_CYCLES)
+  if (applied > next_edge + longint'(RX_APPLY_CYCLES + RX_POLL_CYCLES))
     $fatal(1, "same W: applied by edge %0d, frame start at edge %0d", applied, next_edge);
   reg_expect(REG_RX_ACTIVE, cfg_same);
   reg_expect(REG_RX_PASSES_ACTIVE, passes_same);
@@ -895,7 +895,7 @@ task automatic test_rx_cfg_traffic(real error_rate);
   if (!status[STATUS_RX_CFG_WAIT] && now() <= next_edge)
     $fatal(1, "W change: RX_CFG_WAIT clear at edge %0d, before the first new frame", now());
   rx_wait_applied("W change", next_edge, applied);
-  if (applied > next_edge + RX_APPLY_CYCLES + RX_POLL_CYCLES)
+  if (applied > next_edge + longint'(RX_APPLY_CYCLES + RX_POLL_CYCLES))
     $fatal(1, "W change: applied by edge %0d, first new frame at edge %0d", applied, next_edge);
   reg_expect(REG_RX_ACTIVE, cfg_window);
   reg_expect(REG_RX_PASSES_ACTIVE, passes_window);
