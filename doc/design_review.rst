@@ -5,10 +5,10 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults that they could show. A second reading of the plan found five more
 cases (R2 rows), specifying the receive mode change found one more (R3-1),
-and a read of the landed HD decoder found the R4 rows. The table keeps each
-failing case, its severity, the fix now in the specification and the test or
-run that covers it. "Not built yet" names the unit that will carry the
-test.
+a read of the landed HD decoder found the R4 rows, and the DR-1 stress test
+found R5-1. The table keeps each failing case, its severity, the fix now in
+the specification and the test or run that covers it. "Not built yet" names
+the unit that will carry the test.
 
 .. list-table::
    :header-rows: 1
@@ -251,3 +251,24 @@ test.
        ``tb_msn_hd_syndrome_store`` (restart crossings dropped in every cycle
        of the span, stored syndromes against the testbench's recomputation)
        and every top-level decoder test.
+   * - R5-1
+     - A row decode of pair k and a column decode of pair k+1 both find the
+       error at bit b within L_D cycles of each other. The first commits b,
+       and the second, which holds b among its own positions and in its
+       record, is dropped whole, so its other corrections wait for the next
+       pass. ``dec_dr1_256_4`` (m = 256, W = 5, three passes at 6e-3, E = 64)
+       drops 46% of its decodes this way.
+     - serious
+     - A decode whose recorded positions are all its own commits only the
+       positions that are not recorded. A position recorded twice counts as
+       unchanged. A recorded position that is not its own, or more than two
+       recordings, still drop the decode. The engine array masks the commit
+       per position at the decision cycle, and only drops count in
+       ``CNT_DECODE_DROP``.
+     - ``tb_msn_hd_engine_array``: the DR-2 claim in both orders and in the
+       same-cycle read, each with one more own flip that commits alone,
+       repeats of one component with and without a discard, a recording that
+       is not its own, and the decision driven directly with doubles and a
+       third recording after a double. Assertion ``a_commit_unchanged``.
+       Top level: ``dec_dr1_256_4``, ``dec_dr2_flight``, ``dec_dr2_same``
+       at E = 64, not run yet with this rule.
