@@ -48,6 +48,7 @@ rtl/msn_hd_conflict_pair.sv
 rtl/msn_hd_conflict_decide.sv
 rtl/msn_hd_engine_array.sv
 rtl/msn_hd_synd_pkg.sv
+rtl/msn_hd_synd_group.sv
 rtl/msn_hd_synd_array.sv
 rtl/msn_hd_synd_ingest.sv
 rtl/msn_hd_synd_commit.sv

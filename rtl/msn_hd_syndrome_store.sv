@@ -62,21 +62,6 @@ module msn_hd_syndrome_store
     output logic                  o_check_nonzero
 );
 
-  // HIT MAP
-  typedef logic [NUM_S-1:0][E-1:0][GF_M-1:0] hit_map_t;
-
-  function automatic hit_map_t hit_map();
-    hit_map_t map;
-    synd_gf_table_t table_inv;
-    for (int s = 0; s < NUM_S; s++) begin
-      table_inv = synd_pow_table(GF_M, GF_POLY, -(2 * s + 1));
-      for (int e = 0; e < E; e++) map[s][e] = GF_M'(table_inv[e]);
-    end
-    return map;
-  endfunction
-
-  localparam hit_map_t HIT_MAP = hit_map();
-
   // INGEST FRONT
   logic                                           ingest_valid;
   logic [SLOT_IDX_W-1:0]                          ingest_slot;
@@ -197,12 +182,12 @@ module msn_hd_syndrome_store
 
   msn_hd_synd_array #(
       .GF_M     (GF_M),
+      .GF_POLY  (GF_POLY),
       .NUM_S    (NUM_S),
       .M_MAX    (M_MAX),
       .E        (E),
       .SLOTS    (SLOTS),
-      .BEAT_ROWS(BEAT_ROWS),
-      .HIT_MAP  (HIT_MAP)
+      .BEAT_ROWS(BEAT_ROWS)
   ) u_array (
       .i_clk                (i_clk),
       .i_clear              (clear),
