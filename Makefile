@@ -1,6 +1,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
+SIM_JOBS ?= $(JOBS)
 PYTHON ?= python3
 ENGINES ?= 64
 
@@ -10,6 +11,10 @@ HD_TOP := msn_fec_hd
 LINT_UNITS :=
 
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS)
+
+# Loops of more than 16 iterations stay loops in the C++ of the HD top-level testbench. Unrolled, the
+# loops over the 64 engines doubled the C++ and raised the front-end memory by half.
+HD_SIM_OPTS := --unroll-count 16
 
 SD_F := rtl/msn_fec_sd.f
 SD_TOP := msn_fec_sd
@@ -43,15 +48,22 @@ lint-sd:
 	verilator --lint-only -Wall rtl/msn_lint.vlt -f $(SD_F) --top-module $(SD_TOP)
 
 # ELABORATION CHECKS
-# The HD top elaborates with 16 engines, which takes 10 GB and 5 minutes. With 64 it passed 9 GB before
-# the end of opt_expr. The engine count repeats one structure, so the checks see every kind of net.
-ELAB_ENGINES ?= 64
+# The HD top is elaborated at 64 engines with the modules it repeats as black boxes, and each of those
+# is checked once on its own at its default parameters, which are the product ones. Flattened whole,
+# the 64-engine top passed 9 GB before the end of opt_expr. A loop through the ports of a black box
+# is not seen by these checks.
+HD_ELAB_BLACKBOXES := msn_hd_engine msn_hd_conflict_record msn_hd_window_plane
+ELAB_CHECK = hierarchy -check -top $(1); proc; flatten; opt_clean; check -assert; \
+  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
 
 elab:
 	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/hd.log -p "read_slang -D SYNTHESIS -f $(HD_F) --top $(HD_TOP) -G ENGINES=$(ELAB_ENGINES); \
-	  hierarchy -check -top $(HD_TOP); proc; flatten; opt_clean; check -assert; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/hd.log -p "read_slang -D SYNTHESIS -f $(HD_F) --top $(HD_TOP) \
+	  -G ENGINES=$(ENGINES) $(addprefix --blackboxed-module ,$(HD_ELAB_BLACKBOXES)); $(call ELAB_CHECK,$(HD_TOP))"
+	for unit in $(HD_ELAB_BLACKBOXES); do \
+	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$unit.log -p "read_slang -D SYNTHESIS -f $(HD_F) --top $$unit; \
+	    $(call ELAB_CHECK,$$unit)" || exit 1; \
+	done
 	for unit in $(SD_UNITS); do \
 	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$unit.log -p "read_slang -D SYNTHESIS -f $(SD_F) --top $$unit; \
 	    hierarchy -check -top $$unit; proc; flatten; opt_clean; check -assert; \
@@ -120,7 +132,8 @@ $(BUILD)/unit/%/run.ok: dv/tb/unit/%.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F)
 	touch $@
 
 top: $(BUILD)/top/Vtb_msn_fec_hd $(BUILD)/cases/done
-	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top --cases $(BUILD)/cases --jobs $(JOBS) dv/tests/tests.txt
+	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top --cases $(BUILD)/cases --jobs $(SIM_JOBS) \
+	  dv/tests/tests.txt
 
 # Receive cases too large to commit
 $(BUILD)/cases/done: dv/model/gen_cases.py dv/model/msn_model.py dv/model/msn_hd_decoder_model.py
@@ -132,7 +145,8 @@ TB_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh) $(HD_F) dv/
 
 $(BUILD)/top/Vtb_msn_fec_hd: $(TB_SOURCES)
 	mkdir -p $(BUILD)/top
-	$(VERILATOR_SIM) -f $(HD_F) -f dv/tb/tb.f --top-module tb_msn_fec_hd -GENGINES=$(ENGINES) -Mdir $(BUILD)/top > $(BUILD)/top/build.log
+	$(VERILATOR_SIM) $(HD_SIM_OPTS) -f $(HD_F) -f dv/tb/tb.f --top-module tb_msn_fec_hd -GENGINES=$(ENGINES) \
+	  -Mdir $(BUILD)/top > $(BUILD)/top/build.log
 
 # SD TOP LEVEL
 SD_TB_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh) $(SD_F) dv/tb/tb_sd.f
