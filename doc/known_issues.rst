@@ -60,6 +60,12 @@ Not built or not run yet
 * The 64-engine runs of ``tb_msn_hd_window`` (band-fill slack exactly as
   derived) are by hand. ``make test`` builds the window testbench with 16
   engines.
+* The 45 decoder runs at the product configuration (``dec_<m>_<t>_<rate>``,
+  every HD mode at W = 7 and two passes over 100 frames at three error rates)
+  have not run on the design, because no 64-engine testbench build of this
+  state has finished. Their rates were chosen with the model alone, and the
+  split between ``make test`` (middle rates) and ``make test-dec-full``
+  (lowest and highest rates) rests on an estimate of their run time.
 * ``make coverage`` and ``make formal`` do not exist yet. They join once every
   unit runs at the top level in both builds.
 
@@ -148,6 +154,10 @@ Weaknesses
 * Blocks soon after lock can be uncorrectable at moderate error rates (m =
   512, W = 7, two passes at 1e-3 for t = 3 and 2e-3 for t = 4), in the design
   and in the model alike, so the 64-engine rate tests run at 1e-4 to 5e-4.
+  The first block of a window has no pair with its predecessor, so its rows
+  are never decoded and one column with more than t errors leaves it and the
+  next block uncorrectable. The lowest rates of the decoder runs keep the
+  chance of this at 1% or below per run.
 * The long run covers 50,000 frames, far too few to show a false-loss
   interval like the one in DR-12 (the test plan, Long run, gives the rates),
   so the margin of ``RX_CFG.TOL`` = 6 at 2e-2 rests on the binomial estimate.

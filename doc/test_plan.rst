@@ -240,13 +240,11 @@ output.
 
    * - Test
      - What it checks
-   * - ``dec_512_2_clean``
-     - 100 error-free frames at m = 512, t = 2, also against the words sent
    * - ``dec_<m>_<t>_<rate>``
-     - 100 frames at three bit error rates for m = 256/t = 4 (2e-3, 6e-3,
-       1e-2), m = 384/t = 3 (1e-3, 3e-3, 6e-3) and m = 512/t = 2 (3e-4, 1e-3,
-       2e-3). The highest rate of each mode lies above the correction
-       threshold of the 16-engine build, so uncorrectable blocks occur.
+     - 100 frames in every HD mode at the product configuration (E = 64,
+       W = 7, two passes) at the three bit error rates below: words,
+       ``o_rx_tuser`` and every counter against the model. The runs at the
+       lowest rate also keep the testbench scoreboard on
    * - ``dec_dr1_256_4``
      - m = 256, W = 5, 3 passes at E = 64 with line errors (DR-1)
    * - ``dec_dr5_320_3``
@@ -270,6 +268,103 @@ output.
        ``RX_SRST`` is written while their words come out; an APB read and a
        client beat in the first cycle after the release; the dump restarts at
        the release and the model checks everything after it
+
+Error rates of the decoder runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+W = 7 with two passes is legal for every m at E = 64 (m = 256 needs 2 x 6 x
+1,280 = 15,360 decodes per period against 16,384), so all 15 modes run at
+the product configuration. Each run is a loopback at 400 Gb/s with
+binary-symmetric errors from the first line bit, 100 frames with data after
+lock and the flush frames after them. We chose the rates with the decoder
+model on lines built the same way by ``msn_model`` (about 120 frames, model
+seeds of our own).
+
+* The lowest rate leaves no block uncorrectable, the first blocks after lock
+  included. The first block of a window has no pair with its predecessor, so
+  its rows are never decoded and each of its columns is protected by one
+  component alone. It fails when one of its m column halves holds more than
+  t errors, which has a probability of about m P(X > t) for X Poisson with
+  mean m p. We kept that at 1% or below (m = 512 at 1e-4 for t = 2 and at
+  3e-4 for t = 3 come closest) and checked each lowest rate on eight model
+  lines. These runs also keep the testbench scoreboard on, so a word that
+  differs from the word sent, an uncorrectable block, a tuser word, a header
+  error or a loss of frame fails them even where the model agrees.
+* The middle rate is about half the rate at which blocks in steady state
+  start to fail. On the model lines only the first two blocks after lock are
+  uncorrectable, sometimes the third, and the output carries no bit error.
+  The first two carry no payload, because the client starts after lock.
+* The highest rate lies just above the correction limit. Most blocks in
+  steady state are uncorrectable, but the engines still correct and the
+  conflict rule drops hundreds to thousands of decodes. Rates far above the
+  limit, where nearly every decode fails, exercise less.
+
+The table gives the model's figures on these lines: the uncorrectable
+blocks over all lines of a rate (eight at the lowest rate, two to four
+otherwise), and the output bit errors, which are zero on every line at the
+two lower rates and are given for one line at the highest. Output bit errors
+are counted on the client words against the words sent, following the word
+index when a wrong payload count shifts the words. ``check_dec.py`` prints
+the same figure for every run, with the model's counters for that run's own
+line. The design has not run these tests yet.
+
+==================  ======  ====================  =================
+Test                Rate    Uncorrectable blocks  Output bit errors
+==================  ======  ====================  =================
+``dec_256_2_2e4``   2e-4    0                     0
+``dec_256_2_2e3``   2e-3    2                     0
+``dec_256_2_5e3``   5e-3    104 to 114            502
+``dec_256_3_6e4``   6e-4    0                     0
+``dec_256_3_4e3``   4e-3    2                     0
+``dec_256_3_8e3``   8e-3    23 to 43              20
+``dec_256_4_1e3``   1e-3    0                     0
+``dec_256_4_6e3``   6e-3    2 to 3                0
+``dec_256_4_12e3``  1.2e-2  113 to 114            2,134
+``dec_320_2_1e4``   1e-4    0                     0
+``dec_320_2_15e4``  1.5e-3  2                     0
+``dec_320_2_4e3``   4e-3    92 to 104             399
+``dec_320_3_5e4``   5e-4    0                     0
+``dec_320_3_3e3``   3e-3    2                     0
+``dec_320_3_7e3``   7e-3    92 to 110             351
+``dec_320_4_1e3``   1e-3    0                     0
+``dec_320_4_5e3``   5e-3    2                     0
+``dec_320_4_1e2``   1e-2    108 to 115            15,578
+``dec_384_2_1e4``   1e-4    0                     0
+``dec_384_2_1e3``   1e-3    2 to 3                0
+``dec_384_2_4e3``   4e-3    115                   18,307
+``dec_384_3_4e4``   4e-4    0                     0
+``dec_384_3_3e3``   3e-3    2                     0
+``dec_384_3_6e3``   6e-3    83 to 96              882
+``dec_384_4_8e4``   8e-4    0                     0
+``dec_384_4_5e3``   5e-3    2                     0
+``dec_384_4_9e3``   9e-3    115                   77,650
+``dec_448_2_1e4``   1e-4    0                     0
+``dec_448_2_1e3``   1e-3    2                     0
+``dec_448_2_3e3``   3e-3    104 to 106            1,947
+``dec_448_3_3e4``   3e-4    0                     0
+``dec_448_3_2e3``   2e-3    2                     0
+``dec_448_3_5e3``   5e-3    18 to 32              206
+``dec_448_4_6e4``   6e-4    0                     0
+``dec_448_4_4e3``   4e-3    2                     0
+``dec_448_4_8e3``   8e-3    115                   88,204
+``dec_512_2_1e4``   1e-4    0                     0
+``dec_512_2_1e3``   1e-3    2 to 3                0
+``dec_512_2_3e3``   3e-3    115                   32,198
+``dec_512_3_3e4``   3e-4    0                     0
+``dec_512_3_2e3``   2e-3    2                     0
+``dec_512_3_5e3``   5e-3    115                   66,064
+``dec_512_4_5e4``   5e-4    0                     0
+``dec_512_4_3e3``   3e-3    2                     0
+``dec_512_4_7e3``   7e-3    115                   112,010
+==================  ======  ====================  =================
+
+``make test`` runs the middle rate of each mode. The lowest and highest rates
+are listed in ``dv/tests/tests_dec_full.txt`` and run with ``make
+test-dec-full``, outside CI. The split rests on an estimate, not a
+measurement. The 45 runs take about 750,000 cycles of the 64-engine testbench
+(100 frames at m = 512 are about 25,000), which we expect to exceed the
+quarter hour that CI leaves for the HD list, and the 15 middle-rate runs take
+a third of that. The split is to be checked once the runs are timed.
 
 Tests at 64 engines
 -------------------
