@@ -26,7 +26,7 @@ SD_UNIT_TESTS := tb_msn_sd_encoder tb_msn_sd_engine
 SD_ONLY_TESTS := tb_msn_sd_decoder
 UNIT_TESTS := $(filter-out $(SD_UNIT_TESTS) $(SD_ONLY_TESTS),$(basename $(notdir $(wildcard dv/tb/unit/tb_*.sv))))
 
-.PHONY: all lint elab test unit top lint-sd elab-sd test-sd top-sd regs-header longrun model mutants mutants-draw synth pnr clean
+.PHONY: all lint elab test unit top lint-sd elab-sd test-sd top-sd regs-header longrun model mutants mutants-draw synth pnr clean formal
 
 all: lint test elab
 
@@ -190,3 +190,18 @@ pnr:
 
 clean:
 	rm -rf $(BUILD)
+
+# FORMAL (outside CI)
+# The syndrome store at GF(2^4), m of 6 and 8, 2 engines, t = 2 and 3 pair entries. The properties
+# run first as concurrent assertions under random traffic, then each component index is proved by
+# k-induction (about 7 minutes). sby fails unless every task passes.
+FORMAL_RTL := $(addprefix rtl/,msn_pkg.sv msn_hd_synd_pkg.sv msn_hd_synd_group.sv msn_hd_synd_array.sv \
+  msn_hd_synd_ingest.sv msn_hd_synd_commit.sv msn_hd_syndrome_store.sv)
+
+formal:
+	mkdir -p $(BUILD)/formal
+	$(VERILATOR_SIM) $(FORMAL_RTL) dv/formal/msn_fv_synd_store.sv dv/formal/tb_msn_fv_synd_store.sv \
+	  --top-module tb_msn_fv_synd_store -Mdir $(BUILD)/formal/sim > $(BUILD)/formal/sim_build.log
+	$(BUILD)/formal/sim/Vtb_msn_fv_synd_store +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD)/formal/sim.log
+	grep -q "^TEST PASSED" $(BUILD)/formal/sim.log
+	cd dv/formal && TMPDIR=/tmp sby -f -j 2 --prefix $(abspath $(BUILD))/formal/synd msn_synd_store.sby

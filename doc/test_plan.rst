@@ -526,6 +526,86 @@ checker. Each rule is already in the specification.
        block is overwritten, skipped frames count in ``CNT_LOF_FRAMES``
        (R2-4).
 
+Formal
+------
+
+``make formal`` runs the syndrome store properties first as concurrent
+assertions in Verilator and then proves them with SymbiYosys. It is outside
+CI. The harness ``dv/formal/msn_fv_synd_store.sv`` holds
+``msn_hd_syndrome_store`` at GF(2^4) (x^4 + x + 1) with M_MAX = 8, the modes
+m = 6 and m = 8, E = 2, T_MAX = 2 (S1, S3 and parity) and three pair entries,
+the fewest at which a commit has both neighbours. Beats carry two rows, so a
+block arrives in four beats.
+
+Every input is free apart from the input contract, which the harness states
+with its reasons:
+
+* pair entries, mode, first component and flip positions are in range, and
+  the positions of one engine differ (the store's own assertions);
+* a block arrives in row order from row 0, every block takes the next pair
+  entry of the ring, and a linked block opens the entry that collected the
+  columns of its predecessor and keeps its mode;
+* a commit goes to a pair that exists, in its mode, flips only bits of its
+  own blocks and none in an all-zero predecessor, and names as neighbours the
+  entries that hold the other half of each flipped bit;
+* no commit lands on an entry that a first beat clears in the same cycle.
+
+A reset may come in any cycle. The harness keeps a copy of the window bits
+that beats write and commits toggle, the pairing of every entry, and a running
+sum of the syndrome contributions of every bit that changes, kept per entry
+from that pairing and built from the polynomial alone. An entry is compared
+from the beat that clears it until its column block is overwritten or a
+reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Property
+     - Proof
+     - Run time
+     - Result
+   * - Every stored syndrome of a compared entry equals the running sum, one
+       task per component index (eight tasks)
+     - k-induction, depth 6, smtbmc with yices
+     - 5 min 48 s for the nine tasks, two at a time
+     - pass
+   * - The read port returns the running sum of the lanes it reads
+     - in the same tasks
+     -
+     - pass
+   * - Three cycles after a request, the check port answers the masked OR of
+       the stored syndromes of the entry, for every entry
+     - in the same tasks
+     -
+     - pass
+   * - A commit with both neighbours, a nonzero read, and a zero and a
+       nonzero check of a pair with both halves are reached
+     - cover, depth 14 (all reached within 4 steps)
+     - in the nine tasks
+     - reached
+   * - The running sum equals the syndromes recomputed from the window copy,
+       and reads and checks of compared entries return the running sum
+     - Verilator, 20,000 cycles of random legal traffic
+     - 41 s with the build
+     - pass
+
+``make formal`` took 6.5 minutes in all, most of it in the nine solver tasks.
+The induction proves the store against the running sum. The step from the
+running sum to a full recomputation over the window copy is checked in every
+simulated cycle but not proved, because with the recomputation in the proof
+the solvers did not finish four steps of bounded checking in ten minutes (sums
+of table values at symbolic positions). A proof over all 24 stored syndromes
+at once did not finish either, so each index is its own task.
+
+We checked that the proof is not vacuous with a planted fault: the column flip
+of the last component counted in every syndrome of the crossing component
+instead of in its parity alone. The index 0 task fails on it with a
+counterexample, and the Verilator run stops at the first such commit.
+
+No client FIFO has a formal proof yet. Their order and count are checked in
+simulation only (``tb_msn_tx_ingress``, ``rx_loopback*``).
+
 Mutants
 -------
 
