@@ -18,6 +18,7 @@ GF_ORDER = (1 << GF_M) - 1
 GF_POLY = 0x409
 SYND_POWERS = (1, 3, 5, 7)
 PARITY = len(SYND_POWERS)  # column of the overall parity in a syndrome row
+GALOIS_CHUNK = 16384  # component rows per galois product
 
 
 # GF(2^10)
@@ -786,7 +787,13 @@ def _galois_powers(m: int, t: int):
 def _galois_syndromes(bits: np.ndarray, m: int, t: int) -> np.ndarray:
     """S1 to S2t of rows of component bits, by galois field arithmetic."""
     gf = galois_field()
-    return np.asarray(gf(np.asarray(bits)[:, :2 * m - 1].astype(np.int64)) @ _galois_powers(m, t))
+    bits = np.asarray(bits)
+    out = np.zeros((len(bits), 2 * t), dtype=np.int64)
+    # in chunks, because a run above the correction limit captures some 10^5 decodes at m = 512
+    for first in range(0, len(bits), GALOIS_CHUNK):
+        rows = bits[first:first + GALOIS_CHUNK, :2 * m - 1].astype(np.int64)
+        out[first:first + GALOIS_CHUNK] = np.asarray(gf(rows) @ _galois_powers(m, t))
+    return out
 
 
 def _galois_bm_decode(seq: np.ndarray, m: int, t: int) -> list:
