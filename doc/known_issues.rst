@@ -31,22 +31,14 @@ Not built or not run yet
   schedule and output units in Yosys elaboration.
 * The SD decoder units have no rows in the mutant table yet, because their
   tests are outside CI.
-* The 64-engine tests in ``dv/tests/tests64.txt`` run with ``make test64``,
-  outside CI, because the 64-engine testbench build needs more than 5.5 GB in
-  Verilator alone and its C++ took 50 minutes on three jobs. All 28 passed
-  once on a build of this state: the five decoder corner cases, the
-  configuration limit for every m, ``irq_64``, both ``prbs_e2e_*`` and the
-  rate and latency of all 15 modes.
-* No receive configuration is legal at 16 engines for any m (m = 256 needs
-  5,120 against 4,096 at W = 5 with one pass, and the limit covers all five
-  m together). ``rx_cfg_limit`` in ``make test`` therefore checks only the
-  rejecting side, and the accepting side, the PRBS31 checker and
-  ``RX_CFG_APPLIED`` can only be tested at 64 engines.
-* The top-level tests of the monitoring and register functions in
-  ``make test`` (``irq``, ``tx_commit_frame``, ``cnt_snapshot``,
-  ``rst_loopback``, ``rx_cfg_limit_*``) pass at 16 engines. Their 64-engine
-  forms, ``prbs_e2e_*`` and ``rx_rate_*`` ran only on a 32-engine build while
-  they were written. The receive shadow commit under traffic is not tested, a
+* Every HD top-level test now builds with 64 engines, and the 16-engine top
+  build is gone. The merged list has not yet run in full on one 64-engine
+  build.
+* ``rx_cfg_limit_<m>`` now takes its legal path: the set at the limit is
+  applied before sync, and the sets one pass and one block above it are
+  rejected under traffic. A set rejected before sync, which the 16-engine
+  form checked, is no longer tested.
+* The receive shadow commit under traffic is not tested, a
   transmit commit in the exact cycle of a frame boundary is not pinned
   (commits within a few cycles of a boundary are skipped by the test), and the
   reset tests run in the HD build only.
@@ -59,7 +51,7 @@ Not built or not run yet
   engine as an OpenSTA timing model, not through ``make synth``.
 * The 64-engine runs of ``tb_msn_hd_window`` (band-fill slack exactly as
   derived) are by hand. ``make test`` builds the window testbench with 16
-  engines.
+  engines. The unit testbenches build with fully unrolled loops, as before.
 * The 45 decoder runs at the product configuration (``dec_<m>_<t>_<rate>``,
   every HD mode at W = 7 and two passes over 100 frames at three error rates)
   have not run on the design, because no 64-engine testbench build of this
@@ -94,18 +86,27 @@ reset value or a default that no port can show.
 Weaknesses
 ----------
 
-* ``make elab`` elaborates the HD top with 16 engines (10 GB, 5 minutes).
-  The engine count repeats one structure, but the product size is elaborated
-  only per unit in ``make synth``.
-* The 16-engine HD testbench build takes about 11 minutes at eight jobs on an
-  idle machine, and over an hour at two jobs beside other builds.
+* ``make elab`` elaborates the HD top at 64 engines with the engine, the
+  conflict record and the window flip plane as black boxes, and checks each
+  of them once on its own. A combinational loop through the ports of a black
+  box is not seen. Its first run stopped at a 3.5 GB limit in ``opt_expr``
+  after 84 seconds, so it has not yet completed.
+* Hierarchical verilation does not help the HD build with Verilator 5.052.
+  A parameterized ``hier_block`` is verilated and compiled on its own, but
+  the final run ignores its library and compiles every instance again
+  (an open Verilator issue, "Parametrized hierarchical blocks are broken").
+  The engine, the conflict record, the syndrome group and the window plane
+  all have parameters. A block without parameters works, as in the SD build.
+  Wrappers without parameters around the product configuration of these
+  modules would let it work: the 64 engines alone are 146 MB of the 330 MB of
+  generated C++, against 2.7 MB for one compiled engine.
+* The 64-engine HD testbench build still takes longer than the 15 minutes
+  aimed at (figures in the README). Its test sequence compiles into one
+  coroutine of about 20 MB of C++, because Verilator inlines every register access
+  task and cannot leave a task that uses testbench variables out of line.
 * The engine array meets 450 MHz before placement with 86 ps of slack, on a
   path from ``i_flush`` with a 30% port budget through a conflict record. The
   top level has to check that budget.
-* The reset ``RX_PASSES`` (2, 2, 3, 3, 4) is above the configuration limit
-  at E = 16 for every m, so the 16-engine top-level tests cut every period
-  short. The specification defines the cut and the model follows it, but
-  these runs say little about correction strength.
 * A mode change on a gapped line is now switched from the header decision.
   It can still start an old output (assertion ``a_switch_before_output``)
   when the header of the first new frame is split over two line words with a

@@ -97,15 +97,14 @@ galois and pytest.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the HD build, both on the SD encoder and engine, slang on the SD top |
 | `make test` | model self-tests (pytest), unit testbenches, top-level tests with the Python checkers, the register header check |
-| `make elab` | Yosys elaboration of the HD top (16 engines) and the SD units, with checks for latches, loops, undriven and multiply driven nets |
-| `make test64` | the decoder tests that need 64 engines (outside CI) |
+| `make elab` | Yosys elaboration of the HD top (64 engines, with the engine, conflict record and window flip plane as black boxes checked once each) and the SD units, with checks for latches, loops, undriven and multiply driven nets |
 | `make test-sd` | the SD decoder testbench and the SD top-level tests (outside CI) |
 | `make lint-sd`, `make elab-sd` | Verilator `-Wall` lint and Yosys elaboration of the SD top (outside CI) |
 | `make longrun` | 50,000 looped-back frames at m = 256 with the default tolerance, failing on any loss of frame (outside CI) |
 | `make mutants` | the planted-fault table `dv/mutants/mutants.tsv` against its tests |
 | `make synth`, `make pnr` | ASAP7 synthesis and layout in the OpenROAD flow (outside CI) |
 
-Top-level tests build with `ENGINES=16`. The product has 64 engines. The SD
+HD top-level tests build the product configuration with 64 engines. The SD
 decoder has 16 engines, and a Verilator build of it produces about 350 MB of
 C++ and takes 40 minutes or more at `-O0`, so its tests stay outside CI.
 
@@ -132,17 +131,34 @@ slot commits in one cycle while the output reads a column tile per cycle
 | Receive latency, fixed per mode (W = 7, 16 engines) | <= (W+1) T + 256 cycles | 1,501 cycles at m = 512, t = 2 (limit 1,895) and 422 cycles at m = 256, t = 4 (limit 666), the same for every frame, equal to `LATENCY`; every mode at 64 engines in the latency table below | `make test` (`rx_latency`, `rx_latency_256_4`) |
 | HD decoded output against the model, 100 frames at three error rates | bit for bit | bit for bit, words, `o_rx_tuser` and counters, for m = 256/t = 4, 384/3 and 512/2 at 16 engines (cut periods below m = 512), uncorrectable blocks at the highest rate of each | `make test` (`dec_*`) |
 | Decode drop rate at the top level (DR-11), 16 engines | reported | 0 in most runs, 1 of 23,422 at m = 256 and 6e-3, 132 of 38,784 at m = 256 and 1e-2 | `make test` (`dec_*`) |
-| HD rate and latency at 64 engines, all 15 modes, W = 7, two passes | 400 Gb/s, no FIFO overflow, no line stall, fixed latency <= (W+1) T + 256 | 400 Gb/s in every mode, `o_tx_tready` never low, no underrun, words bit for bit with the model, latency per mode in the table below | `make test64` (`rx_rate_*`) |
-| Decoder corner cases at 64 engines (DR-1, DR-2 twice, DR-5 with the stored-syndrome checker, miscorrection into the outgoing block) | bit for bit with the model | bit for bit; drop rate 46% at m = 256, W = 5, 3 passes, 6e-3 (DR-1 stress) and 1.9% at m = 320, W = 5, 4 passes, 4e-3 | `make test64` (`dec_dr*`, `dec_miscorrect`) |
-| Configuration limit at 64 engines, every m | the set at the limit runs, one step above is rejected | as required, traffic and active set untouched by the rejected commit | `make test64` (`rx_cfg_limit_*_64`) |
+| HD rate and latency at 64 engines, all 15 modes, W = 7, two passes | 400 Gb/s, no FIFO overflow, no line stall, fixed latency <= (W+1) T + 256 | 400 Gb/s in every mode, `o_tx_tready` never low, no underrun, words bit for bit with the model, latency per mode in the table below | `make test` (`rx_rate_*`) |
+| Decoder corner cases at 64 engines (DR-1, DR-2 twice, DR-5 with the stored-syndrome checker, miscorrection into the outgoing block) | bit for bit with the model | bit for bit; drop rate 46% at m = 256, W = 5, 3 passes, 6e-3 (DR-1 stress) and 1.9% at m = 320, W = 5, 4 passes, 4e-3 | `make test` (`dec_dr*`, `dec_miscorrect`) |
+| Configuration limit at 64 engines, every m | the set at the limit runs, one step above is rejected | as required, traffic and active set untouched by the rejected commit | `make test` (`rx_cfg_limit_*_64`) |
 | SD throughput | 200 Gb/s | not measured: the SD top-level tests have not run | `make test-sd` (`sd_rate_200g`) |
 | SD decoder latency, frame start at the decoder to first decoded beat | fixed, within 3 T + 256 = 628 cycles end to end | 416 cycles for every block at frame spacings of 124 and 126.7 cycles, seeds 1 to 3; aligner and egress delay not measured | `make test-sd` (`tb_msn_sd_decoder`) |
 | HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` runs 16 engines; the 64-engine runs are by hand (`tb_msn_hd_window -GENGINES=64`) |
 | Clock | 450 MHz on ASAP7 | met before placement by every unit in the Synthesis tables (worst slack 86 ps, engine array); window, syndrome store and full top not synthesized | `make synth` |
 
+### Build cost of the HD top-level testbench
+
+The 64-engine testbench (`make test`, target `build/top/Vtb_msn_fec_hd`) was
+measured on the shared 8-core build machine with other builds running, so the
+times are pessimistic. Verilator time and peak memory are those of its own
+process.
+
+| Build | Verilator | Generated C++ | C++ compile |
+|---|---|---|---|
+| Loops fully unrolled (before) | 8.5 min, 5.7 GB | 648 MB in 910 files | 50 min on three jobs (earlier run) |
+| Loops over 16 iterations kept (`--unroll-count 16`) | 13.5 min at a load of 15 to 19, 3.9 GB | 330 MB | not completed (see below) |
+
+The 64 engines are 146 MB of the C++ and the test sequence about 20 MB in one
+function. Hierarchical verilation, which would compile the engine once, does
+not work for modules with parameters in Verilator 5.052
+(`doc/known_issues.rst`).
+
 ### HD latency per mode
 
-Measured by `make test64` (`rx_rate_*`) at 64 engines, W = 7 and two passes,
+Measured by `make test` (`rx_rate_*`) at 64 engines, W = 7 and two passes,
 from the line word holding frame bit 128 to the first client word, on every
 frame of 24. The value is the same for every frame with the same first data
 slot and differs by one cycle between slots, so the range is given. `LATENCY`
