@@ -26,7 +26,7 @@ SD_UNIT_TESTS := tb_msn_sd_encoder tb_msn_sd_engine
 SD_ONLY_TESTS := tb_msn_sd_decoder
 UNIT_TESTS := $(filter-out $(SD_UNIT_TESTS) $(SD_ONLY_TESTS),$(basename $(notdir $(wildcard dv/tb/unit/tb_*.sv))))
 
-.PHONY: all lint elab test unit top lint-sd elab-sd test-sd top-sd regs-header longrun model mutants mutants-draw synth pnr clean formal
+.PHONY: all lint elab test unit top test-dec-full lint-sd elab-sd test-sd top-sd regs-header longrun model mutants mutants-draw synth pnr clean formal
 
 all: lint test elab
 
@@ -134,6 +134,11 @@ $(BUILD)/unit/%/run.ok: dv/tb/unit/%.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F)
 top: $(BUILD)/top/Vtb_msn_fec_hd $(BUILD)/cases/done
 	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top --cases $(BUILD)/cases --jobs $(SIM_JOBS) \
 	  dv/tests/tests.txt
+
+# The lowest and highest error rate of every mode over 100 frames (outside CI)
+test-dec-full: $(BUILD)/top/Vtb_msn_fec_hd $(BUILD)/cases/done
+	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top --cases $(BUILD)/cases --jobs $(SIM_JOBS) \
+	  dv/tests/tests_dec_full.txt
 
 # Receive cases too large to commit
 $(BUILD)/cases/done: dv/model/gen_cases.py dv/model/msn_model.py dv/model/msn_hd_decoder_model.py
