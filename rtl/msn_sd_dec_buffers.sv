@@ -102,14 +102,32 @@ module msn_sd_dec_buffers
     );
   end
 
-  for (genvar b = 0; b < SD_BANKS; b++) begin : g_write_bank
+  // The transposes are wiring and the direction selects whole tiles. Selecting entry by entry
+  // gives the same logic but a simulation model many times larger. Each transpose loop covers
+  // eight banks to stay within the default unroll limit of slang (4,000).
+  localparam int HALF_BANKS = SD_BANKS / 2;
+
+  sd_tile_soft_t [SD_BANKS-1:0] write_rows;  // [bank][line][entry]
+  sd_tile_soft_t [SD_BANKS-1:0] write_columns;
+
+  always_comb begin
+    for (int b = 0; b < SD_BANKS; b++) begin
+      for (int r = 0; r < SD_TILE; r++) write_rows[b][r] = write_line[r][b];
+    end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_write_half
     always_comb begin
-      for (int r = 0; r < SD_TILE; r++) begin
-        for (int c = 0; c < SD_TILE; c++) begin
-          write_word[b][r][c] = i_write_rows ? write_line[r][b][c] : write_line[c][b][r];
+      for (int b = h * HALF_BANKS; b < (h + 1) * HALF_BANKS; b++) begin
+        for (int r = 0; r < SD_TILE; r++) begin
+          for (int c = 0; c < SD_TILE; c++) write_columns[b][r][c] = write_line[c][b][r];
         end
       end
     end
+  end
+
+  for (genvar b = 0; b < SD_BANKS; b++) begin : g_write_bank
+    assign write_word[b] = i_write_rows ? write_rows[b] : write_columns[b];
   end
 
   // BANKS
@@ -167,16 +185,33 @@ module msn_sd_dec_buffers
   soft_segments_t   [SD_ENGINES-1:0] bank_soft;
   sd_band_samples_t                  samples_nxt;
   sd_band_soft_t                     ext_nxt;
+  sd_tile_samples_t [  SD_BANKS-1:0] column_samples;  // tiles transposed for a column band
+  sd_tile_soft_t    [  SD_BANKS-1:0] column_soft;
+  sd_tile_samples_t [  SD_BANKS-1:0] line_samples;  // [bank][engine][entry]
+  sd_tile_soft_t    [  SD_BANKS-1:0] line_soft;
 
-  for (genvar e = 0; e < SD_ENGINES; e++) begin : g_read_line
+  for (genvar h = 0; h < 2; h++) begin : g_read_half
     always_comb begin
-      for (int b = 0; b < SD_BANKS; b++) begin
-        for (int i = 0; i < SD_TILE; i++) begin
-          bank_samples[e][b][i] = read_rows_r ? read_samples[b][e][i] : read_samples[b][i][e];
-          bank_soft[e][b][i] = read_rows_r ? read_soft[b][e][i] : read_soft[b][i][e];
-          if (read_first_r) bank_soft[e][b][i] = '0;
+      for (int b = h * HALF_BANKS; b < (h + 1) * HALF_BANKS; b++) begin
+        for (int r = 0; r < SD_TILE; r++) begin
+          for (int c = 0; c < SD_TILE; c++) begin
+            column_samples[b][r][c] = read_samples[b][c][r];
+            column_soft[b][r][c]    = read_soft[b][c][r];
+          end
         end
       end
+    end
+  end
+
+  for (genvar b = 0; b < SD_BANKS; b++) begin : g_read_bank
+    assign line_samples[b] = read_rows_r ? read_samples[b] : column_samples[b];
+    assign line_soft[b] = read_first_r ? '0 : read_rows_r ? read_soft[b] : column_soft[b];
+  end
+
+  for (genvar e = 0; e < SD_ENGINES; e++) begin : g_read_line
+    for (genvar b = 0; b < SD_BANKS; b++) begin : g_bank
+      assign bank_samples[e][b] = line_samples[b][e];
+      assign bank_soft[e][b] = line_soft[b][e];
     end
 
     msn_sd_dec_rotate #(
