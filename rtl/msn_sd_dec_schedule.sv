@@ -37,6 +37,10 @@ module msn_sd_dec_schedule
 );
 
   localparam int OLD_SLOT_FIRST = 3;  // half-iterations 3 to 5 run in the second period
+  // The old block reads band k of its buffer in its last slot at phase 65 + k and writes nothing
+  // back, and beats arrive at most one per cycle with two per band. A block whose first beat comes
+  // at phase 66 or later can fill that buffer behind the reads.
+  localparam int REUSE_PHASE = SD_FINAL_PHASE + 2;
   localparam sd_timer_t TIMER_MAX = '1;
 
   logic rst;
@@ -73,24 +77,26 @@ module msn_sd_dec_schedule
   end
 
   // BUFFER ROLES
-  logic                     fill_active_r;
-  sd_buf_t                  fill_buffer_r;
-  logic                     complete_valid_r;
-  sd_buf_t                  complete_buffer_r;
-  logic                     new_valid_r;
-  sd_buf_t                  new_buffer_r;
-  logic                     old_valid_r;
-  sd_buf_t                  old_buffer_r;
-  logic    [SD_BUFFERS-1:0] busy;
-  logic                     free_found;
-  sd_buf_t                  free_buffer;
+  logic                       fill_active_r;
+  sd_buf_t                    fill_buffer_r;
+  logic                       complete_valid_r;
+  sd_buf_t                    complete_buffer_r;
+  logic                       new_valid_r;
+  sd_buf_t                    new_buffer_r;
+  logic                       old_valid_r;
+  sd_buf_t                    old_buffer_r;
+  logic                       old_overrun_r;  // kept apart because a new fill rewrites info_r
+  logic      [SD_BUFFERS-1:0] busy;
+  sd_timer_t                  phase_r;  // 0 in the cycle after a tick
+  logic                       free_found;
+  sd_buf_t                    free_buffer;
 
   always_comb begin
     busy = '0;
     if (fill_active_r) busy[fill_buffer_r] = 1'b1;
     if (complete_valid_r) busy[complete_buffer_r] = 1'b1;
     if (new_valid_r) busy[new_buffer_r] = 1'b1;
-    if (old_valid_r) busy[old_buffer_r] = 1'b1;
+    if (old_valid_r && phase_r < sd_timer_t'(REUSE_PHASE)) busy[old_buffer_r] = 1'b1;
     free_found  = 1'b0;
     free_buffer = '0;
     for (int b = SD_BUFFERS - 1; b >= 0; b--) begin
@@ -103,7 +109,8 @@ module msn_sd_dec_schedule
 
   // FILL
   // A first beat restarts the buffer of a block still filling, whose rest was lost. Without a free
-  // buffer the block is not taken.
+  // buffer the block is not taken. Nothing is written in reset, where the buffer number is not
+  // yet defined.
   logic    first;
   logic    fill_valid;
   sd_buf_t fill_buffer;
@@ -113,7 +120,7 @@ module msn_sd_dec_schedule
 
   always_comb begin
     fill_buffer = fill_active_r ? fill_buffer_r : free_buffer;
-    fill_valid  = i_beat_valid && (fill_active_r || (first && free_found));
+    fill_valid  = i_beat_valid && !rst && (fill_active_r || (first && free_found));
   end
 
   assign completing = fill_valid && i_beat.last;
@@ -146,7 +153,6 @@ module msn_sd_dec_schedule
   logic      lost_r;
   logic      run_r;  // a block has been decoded since the reset
   logic      tick_pending_r;
-  sd_timer_t phase_r;  // 0 in the cycle after a tick
   sd_timer_t period_r;  // flywheel period
   logic      loss_event;
   logic      request;
@@ -216,6 +222,7 @@ module msn_sd_dec_schedule
       if (tick) begin
         old_valid_r      <= new_valid_r;
         old_buffer_r     <= new_buffer_r;
+        old_overrun_r    <= info_r[new_buffer_r].overrun;
         new_valid_r      <= completing || complete_valid_r;
         new_buffer_r     <= completing ? fill_buffer : complete_buffer_r;
         complete_valid_r <= 1'b0;
@@ -246,7 +253,7 @@ module msn_sd_dec_schedule
         buffer: issue_buffer,
         band: sd_band_t'(phase_r),
         half: slot_old ? sd_half_t'(OLD_SLOT_FIRST + 32'(slot >> 1)) : sd_half_t'(slot >> 1),
-        decode: !info_r[issue_buffer].overrun
+        decode: slot_old ? !old_overrun_r : !info_r[new_buffer_r].overrun
     };
   end
 

@@ -95,10 +95,13 @@ module msn_sd_decoder
 
   assign engine_in = issue_r[SD_READ_LATENCY];
   assign engine_out = issue_r[WRITE_STAGE];
-  assign write_back = engine_out.valid && engine_out.decode && engine_out.half != sd_half_t'(LAST_HALF);
+  assign write_back = store_rst_n && engine_out.valid && engine_out.decode &&
+      engine_out.half != sd_half_t'(LAST_HALF);
   assign decided    = engine_out.valid && engine_out.decode && engine_out.half == sd_half_t'(LAST_HALF);
 
   // SOFT BUFFERS
+  // The buffer enables are gated by the reset, because the issue registers hold no defined buffer
+  // number in its first cycle.
   sd_band_samples_t samples;
   sd_band_soft_t    ext_in;
   sd_band_soft_t    ext_out;
@@ -109,7 +112,7 @@ module msn_sd_decoder
       .i_fill_buffer (fill_buffer),
       .i_fill_beat   (fill_beat),
       .i_fill_data   (i_beat_data),
-      .i_read_valid  (issue.valid),
+      .i_read_valid  (issue.valid && store_rst_n),
       .i_read_buffer (issue.buffer),
       .i_read_band   (issue.band),
       .i_read_rows   (issue.half[0]),
@@ -145,11 +148,9 @@ module msn_sd_decoder
   sd_band_bits_t hard;
   logic          hard_valid;
 
-  always_comb begin
-    for (int e = 0; e < SD_ENGINES; e++) begin
-      for (int p = 0; p < SD_N; p++) begin
-        hard[e][p] = samples[e][p][SD_SAMPLE_W-1];
-      end
+  for (genvar e = 0; e < SD_ENGINES; e++) begin : g_hard
+    always_comb begin
+      for (int p = 0; p < SD_N; p++) hard[e][p] = samples[e][p][SD_SAMPLE_W-1];
     end
   end
 
@@ -185,10 +186,13 @@ module msn_sd_decoder
                    engine_valid == {SD_ENGINES{engine_out.valid && engine_out.decode}})
   else $error("engine output out of step with the issue pipeline");
 
-  a_fill_not_read :
+  // A buffer can be filled while the old block reads it for the last time, behind the reads.
+  a_fill_behind_read :
   assert property (@(posedge i_clk) disable iff (!store_rst_n)
-                   fill_valid && issue.valid |-> fill_buffer != issue.buffer)
-  else $error("buffer %0d filled while it is decoded", fill_buffer);
+                   fill_valid && issue.valid && fill_buffer == issue.buffer |->
+                   issue.half == sd_half_t'(LAST_HALF) && issue.half[0] &&
+                   sd_band_t'(fill_beat >> 1) < issue.band)
+  else $error("buffer %0d filled ahead of its reads", fill_buffer);
 
   a_fill_not_written :
   assert property (@(posedge i_clk) disable iff (!store_rst_n)
