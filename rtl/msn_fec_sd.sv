@@ -345,13 +345,36 @@ module msn_fec_sd
   // The SD build has no window, so the receive set never waits.
   assign rx_cfg_wait = 1'b0;
 
+  // LOSS AT THE DECODER
+  // The aligner declares a loss at the alignment word that follows a block, while the deframer
+  // still holds the last beats of that block. The decoder drops a block that is still arriving at a
+  // loss, so the loss and the fall of sync are held back until the block's last beat has passed.
+  logic block_open_r;
+  logic loss_pending_r;
+  logic decoder_loss;
+  logic decoder_sync;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || rx_srst) begin
+      block_open_r   <= 1'b0;
+      loss_pending_r <= 1'b0;
+    end else begin
+      if (block_valid && block_beat.last) block_open_r <= 1'b0;
+      else if (block_valid && block_beat.first) block_open_r <= 1'b1;
+      loss_pending_r <= (loss_pending_r && !decoder_loss) || align_loss;
+    end
+  end
+
+  assign decoder_loss = loss_pending_r && !block_open_r;
+  assign decoder_sync = align_sync || align_loss || loss_pending_r;
+
   msn_sd_decoder u_sd_decoder (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_srst         (rx_srst),
       .i_frame_start  (align_frame_start),
-      .i_sync         (align_sync),
-      .i_loss         (align_loss),
+      .i_sync         (decoder_sync),
+      .i_loss         (decoder_loss),
       .i_beat_valid   (block_valid),
       .i_beat_data    (block_data),
       .i_beat         (block_beat),
@@ -432,6 +455,11 @@ module msn_fec_sd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_apply |-> tx_pending);
   ap_rx_apply_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_apply |-> rx_pending);
+
+  // the deframer passes no beat of the frame at which the loss is declared
+  ap_no_block_after_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || rx_srst)
+                   loss_pending_r && !block_open_r |-> !(block_valid && block_beat.first));
 `endif
 
 endmodule
