@@ -324,16 +324,23 @@ enters the engines in phase p + 3 and is written back in phase p + 17. The
 last band of slot 5 is written back in phase 112, and slot 0 of the next
 period reads in its phase 1, so 112 cycles between ticks are enough. Inside a
 period a block's half-iterations are 32 cycles apart, which leaves the 2-cycle
-turnaround with no gap, as worked out under "Engine count". The old block's
-buffer is released after its last read in phase 80, that is 105 cycles after
-the frame start that opened the period, so it is free before the next frame
-start, which is at least 124 cycles after that one.
+turnaround with no gap, as worked out under "Engine count". The old block
+reads its buffer for the last time in slot 4, band k in phase 65 + k, and
+writes nothing back. A block fills its buffer two beats per band and at most
+one beat per cycle, so a block whose first beat comes in phase 66 or later
+fills the old block's buffer behind those reads. The buffer therefore counts
+as free from phase 66, that is 90 cycles after the frame start that opened the
+period. The old block's decode flag is kept apart in the schedule, because the
+new fill rewrites the block information of the buffer.
 
 The buffer roles are a fill buffer, a complete block waiting for its tick, the
 new block and the old block. A first beat takes the lowest free buffer, and a
-block that has no free buffer is not taken (with frames 103 or more cycles
-apart this does not happen). Blocks flagged as overrun keep their slots but
-do not enter the engines.
+block that finds no free buffer is not taken. With frame starts 124 cycles or
+more apart this never happens. At full line rate (103 cycles per frame) each
+tick is held back by the 112-cycle rule 9 cycles more than the one before, so
+a long burst of full-rate frames loses blocks once the hold-back exceeds 13
+cycles plus the delay from a frame start to the first beat of its block. Blocks flagged as
+overrun keep their slots but do not enter the engines.
 
 Output buffer
 -------------
@@ -493,11 +500,13 @@ reset may leave or not, and every other block must leave once.
      - pass, 58 blocks each (21 uncorrectable, one overrun), every latency 416 cycles
    * - Verilator ``-Wall`` and slang lint of ``msn_sd_decoder`` and its units
        with ``rtl/msn_fec_sd.f``
-     - clean for every unit. The whole decoder was clean before the last change to the buffer rotations, and slang is clean on it.
+     - clean for every unit, and for the whole decoder and the SD top with
+       the engine verilated as a hierarchical block (``make lint``)
    * - Yosys elaboration (``proc``, ``flatten``, ``check -assert``, no latch)
        of ``msn_sd_dec_buffers``, ``msn_sd_dec_schedule`` and
        ``msn_sd_dec_output``
      - clean
-   * - Yosys elaboration of the whole ``msn_sd_decoder``
-     - not run, because it did not fit in memory beside the other builds
+   * - Yosys elaboration of ``msn_fec_sd`` flattened, with the 16 engines as
+       black boxes, and of the engine on its own (``make elab``)
+     - clean, 83 s and 1.8 GB for the SD top
 
