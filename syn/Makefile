@@ -6,6 +6,7 @@ PROJECT_ROOT := $(abspath ..)
 UNITS ?= msn_regs msn_perf_mon msn_tx_ingress msn_frame_builder msn_hd_encoder msn_tx_gearbox \
   msn_rx_aligner msn_rx_deframer msn_rx_egress msn_hd_engine msn_hd_scheduler
 HD_UNITS := msn_hd_syndrome_store msn_hd_engine_array msn_hd_window
+SD_UNITS := msn_sd_engine msn_sd_decoder
 BLOCKS ?= msn_regs msn_perf_mon msn_tx_gearbox msn_rx_aligner msn_hd_engine
 
 # BLACK BOXES
@@ -13,18 +14,40 @@ BLOCKS ?= msn_regs msn_perf_mon msn_tx_gearbox msn_rx_aligner msn_hd_engine
 # in the parent. The parent is timed with the black box netlists linked in, so every path
 # through their ports is checked.
 BLACKBOXES_msn_hd_engine_array := msn_hd_engine msn_hd_conflict_record
+BLACKBOXES_msn_hd_syndrome_store := msn_hd_synd_group
 BLACKBOXES_msn_hd_window := msn_hd_window_plane msn_hd_window_band msn_hd_window_out
+BLACKBOXES_msn_sd_decoder := msn_sd_engine msn_sd_dec_buffers msn_sd_dec_output
+# A black box with many instances is timed in its parent as the OpenSTA timing model of its own
+# netlist, because linking every instance netlist takes more memory than a synthesis slot has.
+# The model keeps the delay from each port to the registers and the combinational arcs.
+MODELS_msn_hd_engine_array := msn_hd_engine
+MODELS_msn_hd_syndrome_store := msn_hd_synd_group
+MODELS_msn_sd_decoder := msn_sd_engine
+ALL_MODELS := $(foreach unit,$(HD_UNITS) $(SD_UNITS),$(MODELS_$(unit)))
 PARAMS_msn_hd_engine := TAG_W 4
 # SAT-based resource sharing ran for over ten minutes on the array shell without finishing,
-# so the shell is synthesized flat without it.
-FLOW_ARGS_msn_hd_engine_array := SYNTH_HIERARCHICAL=0 SYNTH_ARGS="-noabc -noshare"
-ALL_UNITS := $(sort $(UNITS) $(HD_UNITS) $(foreach unit,$(HD_UNITS),$(BLACKBOXES_$(unit))))
+# so the large units and their black boxes are synthesized flat without it. The whole syndrome
+# store ran out of 8 GB in the coarse passes, so each group of index units is a black box.
+# The ABC speed script ran for 40 minutes on one store group without finishing, so these units
+# are mapped with the area script, one mapping pass followed by buffering and sizing. On the
+# store group the area script in turn runs out of 8 GB in its choice pass.
+FLAT_ARGS := SYNTH_HIERARCHICAL=0 SYNTH_ARGS="-noabc -noshare" ABC_AREA=1
+$(foreach unit,$(HD_UNITS) $(SD_UNITS) msn_hd_synd_group msn_hd_window_plane msn_hd_window_band \
+  msn_hd_window_out msn_sd_dec_buffers msn_sd_dec_output,$(eval FLOW_ARGS_$(unit) := $(FLAT_ARGS)))
+# The register block has over 1,300 ports, more than the pin slots of a die at 50% use.
+PNR_ARGS_msn_regs := CORE_UTILIZATION=30
+FILE_LIST_msn_sd_engine := rtl/msn_fec_sd.f
+FILE_LIST_msn_sd_decoder := rtl/msn_fec_sd.f
+FILE_LIST_msn_sd_dec_buffers := rtl/msn_fec_sd.f
+FILE_LIST_msn_sd_dec_output := rtl/msn_fec_sd.f
+ALL_UNITS := $(sort $(UNITS) $(HD_UNITS) $(SD_UNITS) \
+  $(foreach unit,$(HD_UNITS) $(SD_UNITS),$(BLACKBOXES_$(unit))))
 
 WORK ?= $(PROJECT_ROOT)/build/syn
 
 NLDM_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 STA_LIBS := $(wildcard $(NLDM_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*) $(NLDM_DIR)/fakeregfile_128x64.lib
-RTL_FILES := $(wildcard $(PROJECT_ROOT)/rtl/*.sv $(PROJECT_ROOT)/rtl/*/*.sv) $(PROJECT_ROOT)/rtl/msn_fec_hd.f
+RTL_FILES := $(wildcard $(PROJECT_ROOT)/rtl/*.sv $(PROJECT_ROOT)/rtl/*/*.sv $(PROJECT_ROOT)/rtl/*.f)
 
 export PROJECT_ROOT
 
@@ -44,20 +67,25 @@ $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(ALL_UNITS))): $(WORK)/%/timing.rp
 	mkdir -p $(WORK)/$*
 	cd $(WORK)/$* && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PROJECT_ROOT)/syn/config.mk \
 	  DESIGN_NAME=$* WORK_HOME=$(WORK)/$* SYNTH_BLACKBOXES="$(BLACKBOXES_$*)" \
+	  FILE_LIST=$(or $(FILE_LIST_$*),rtl/msn_fec_hd.f) \
 	  VERILOG_TOP_PARAMS="$(PARAMS_$*)" $(FLOW_ARGS_$*) $(WORK)/$*/results/asap7/$*/base/1_2_yosys.v \
 	  > $(WORK)/$*/synth.log
 	perl -0pe 's/ #\(\n(\s*\.\w+\(\d+\x27b[01]+\),?\n)+\s*\)/ /g' \
 	  $(WORK)/$*/results/asap7/$*/base/1_2_yosys.v > $(WORK)/$*/netlist.v
 	DESIGN_NAME=$* STA_LIBS="$(STA_LIBS)" SDC_FILE=$(PROJECT_ROOT)/syn/constraint.sdc \
-	  STA_NETLIST="$(foreach unit,$(BLACKBOXES_$*) $*,$(WORK)/$(unit)/netlist.v)" \
+	  STA_NETLIST="$(foreach unit,$(filter-out $(MODELS_$*),$(BLACKBOXES_$*)) $*,$(WORK)/$(unit)/netlist.v)" \
+	  STA_MODELS="$(foreach unit,$(MODELS_$*),$(WORK)/$(unit)/model.lib)" \
+	  STA_MODEL_REPORTS="$(foreach unit,$(MODELS_$*),$(WORK)/$(unit)/timing.rpt)" \
+	  STA_MODEL_OUT="$(if $(filter $*,$(ALL_MODELS)),$(WORK)/$*/model.lib)" \
 	  sta -no_init -exit sta.tcl 2>&1 | grep -v "^Warning" > $@.tmp
 	grep -q "^SUMMARY" $@.tmp
 	mv $@.tmp $@
 
 # LAYOUT
-pnr:
-	for block in $(BLOCKS); do \
-	  mkdir -p $(WORK)/$$block && cd $(WORK)/$$block && \
-	  TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PROJECT_ROOT)/syn/config.mk \
-	    DESIGN_NAME=$$block WORK_HOME=$(WORK)/$$block || exit 1; \
-	done
+# The flow reads BLOCKS as its own list of hardened macros, so it is cleared for each run.
+pnr: $(addprefix pnr-,$(BLOCKS))
+
+pnr-%:
+	mkdir -p $(WORK)/$*
+	cd $(WORK)/$* && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PROJECT_ROOT)/syn/config.mk \
+	  DESIGN_NAME=$* WORK_HOME=$(WORK)/$* BLOCKS= $(PNR_ARGS_$*)

@@ -2,7 +2,8 @@ export PLATFORM = asap7
 export DESIGN_NAME ?= msn_regs
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell cat $(PROJECT_ROOT)/rtl/msn_fec_hd.f))
+FILE_LIST ?= rtl/msn_fec_hd.f
+export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell cat $(PROJECT_ROOT)/$(FILE_LIST)))
 export VERILOG_DEFINES = -DSYNTHESIS -DMSN_ASAP7_MACROS
 export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang

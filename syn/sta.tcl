@@ -1,4 +1,14 @@
+# Model and netlist lists may be empty or unset.
+foreach name {STA_MODELS STA_MODEL_REPORTS STA_MODEL_OUT} {
+  if { ![info exists env($name)] } {
+    set env($name) ""
+  }
+}
+
 foreach lib $env(STA_LIBS) {
+  read_liberty $lib
+}
+foreach lib $env(STA_MODELS) {
   read_liberty $lib
 }
 foreach netlist $env(STA_NETLIST) {
@@ -6,6 +16,15 @@ foreach netlist $env(STA_NETLIST) {
 }
 link_design $env(DESIGN_NAME)
 read_sdc $env(SDC_FILE)
+
+# Cells, flops and macros of a unit timed as a model come from its own summary line.
+set model_counts [dict create]
+foreach report $env(STA_MODEL_REPORTS) {
+  set channel [open $report r]
+  regexp {SUMMARY (\S+) cells=(\d+) flops=(\d+) macros=(\d+)} [read $channel] -> name cells flops macros
+  close $channel
+  dict set model_counts $name [list $cells $flops $macros]
+}
 
 # The reset net is a single unbuffered input until placement repairs its fanout,
 # so it is left out here and timed by the layout flow.
@@ -27,16 +46,22 @@ proc register_name { pin } {
 }
 
 set std_cells 0
+set flops 0
+set macros [llength [get_cells -hierarchical -filter "ref_name =~ fake*" *]]
 foreach cell [get_cells -hierarchical *] {
-  if { [get_property $cell is_hierarchical] == 0
-       && ![string match fake* [get_property $cell ref_name]] } {
+  set ref [get_property $cell ref_name]
+  if { [dict exists $model_counts $ref] } {
+    lassign [dict get $model_counts $ref] model_cells model_flops model_macros
+    incr std_cells $model_cells
+    incr flops $model_flops
+    incr macros $model_macros
+  } elseif { [get_property $cell is_hierarchical] == 0 && ![string match fake* $ref] } {
     incr std_cells
   }
 }
-set macros [get_cells -hierarchical -filter "ref_name =~ fake*" *]
-set flops 0
 foreach cell [all_registers -edge_triggered -cells] {
-  if { ![string match fake* [get_property $cell ref_name]] } {
+  set ref [get_property $cell ref_name]
+  if { ![string match fake* $ref] && ![dict exists $model_counts $ref] } {
     incr flops
   }
 }
@@ -72,8 +97,12 @@ if { $internal_end eq "" } {
 }
 
 puts [format "SUMMARY %s cells=%d flops=%d macros=%d slack_ps=%s internal_ps=%s levels=%d start=%s end=%s" \
-  $env(DESIGN_NAME) $std_cells $flops [llength $macros] $slack_ps $internal_ps \
+  $env(DESIGN_NAME) $std_cells $flops $macros $slack_ps $internal_ps \
   $levels $start_name $end_name]
+
+if { $env(STA_MODEL_OUT) ne "" } {
+  write_timing_model $env(STA_MODEL_OUT)
+}
 
 # PATH DETAIL
 report_checks -path_delay max -group_path_count 5 -fields {fanout slew cap}
