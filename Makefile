@@ -18,12 +18,15 @@ HD_SIM_OPTS := --unroll-count 16
 
 SD_F := rtl/msn_fec_sd.f
 SD_TOP := msn_fec_sd
-# SD units checked on their own in CI. The decoder and the SD top are checked by the -sd targets,
-# outside CI: with 16 Chase-Pyndiah engines a Verilator build gives about 350 MB of C++ and takes
-# 40 minutes or more, and the Verilator lint 20 minutes or more.
+# The 16 Chase-Pyndiah engines of the SD decoder are verilated and compiled once (rtl/msn_sd_sim.vlt).
+# Flat, the decoder gave 352 MB of C++ and took 40 minutes or more to compile at -O0.
+SD_SIM_VLT := rtl/msn_sd_sim.vlt
+VERILATOR_SD_HIER := --hierarchical $(SD_SIM_VLT)
+# SD units linted and elaborated on their own
 SD_UNITS := msn_sd_encoder msn_sd_engine
 SD_UNIT_TESTS := tb_msn_sd_encoder tb_msn_sd_engine
 SD_ONLY_TESTS := tb_msn_sd_decoder
+SD_DECODER_SEEDS := 1 2 3
 UNIT_TESTS := $(filter-out $(SD_UNIT_TESTS) $(SD_ONLY_TESTS),$(basename $(notdir $(wildcard dv/tb/unit/tb_*.sv))))
 
 .PHONY: all lint elab test unit top test-dec-full lint-sd elab-sd test-sd top-sd regs-header longrun model mutants mutants-draw synth pnr clean formal
@@ -44,8 +47,15 @@ lint:
 	done
 	slang -q -f $(SD_F) --top $(SD_TOP)
 
+lint: lint-sd
+
+# With --lint-only Verilator elaborates the 16 engines flat and passed 4.7 GB, so the SD top is linted
+# by a hierarchical run that stops after writing the C++ (2 minutes, 0.5 GB), with the engine checked
+# once in a run of its own.
 lint-sd:
-	verilator --lint-only -Wall rtl/msn_lint.vlt -f $(SD_F) --top-module $(SD_TOP)
+	mkdir -p $(BUILD)/lint_sd
+	verilator --cc -Wall $(VERILATOR_SD_HIER) rtl/msn_lint.vlt -f $(SD_F) --top-module $(SD_TOP) \
+	  -Mdir $(BUILD)/lint_sd
 
 # ELABORATION CHECKS
 # The HD top is elaborated at 64 engines with the modules it repeats as black boxes, and each of those
@@ -70,16 +80,23 @@ elab:
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" || exit 1; \
 	done
 
+# The SD top is elaborated flat at product size with its 16 engines as black boxes, because every
+# engine is the same module and is elaborated flat on its own above (SD_UNITS). With the engines the
+# elaboration passed 4.7 GB in read_slang.
+elab: elab-sd
+
 elab-sd:
 	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/sd.log -p "read_slang -D SYNTHESIS -f $(SD_F) --top $(SD_TOP); \
-	  hierarchy -check -top $(SD_TOP); proc; check -assert; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/sd.log -p "read_slang -D SYNTHESIS -f $(SD_F) --top $(SD_TOP) \
+	  --blackboxed-module msn_sd_engine; hierarchy -check -top $(SD_TOP); proc; flatten; opt_clean; \
+	  check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
 # TESTS
 test: model unit top regs-header
 
-# SD decoder and SD top level, outside CI (see SD_UNITS)
+# SD decoder and SD top level
+test: test-sd
+
 test-sd: $(BUILD)/unit/tb_msn_sd_decoder/run.ok top-sd
 
 model:
@@ -111,17 +128,20 @@ $(BUILD)/unit/tb_msn_sd_engine/run.ok: dv/tb/unit/tb_msn_sd_engine.sv $(wildcard
 	grep -q "^TEST PASSED" $(BUILD)/unit/tb_msn_sd_engine/run.log
 	touch $@
 
-# The SD decoder reads blocks that the decoder model has decoded. Its 16 engines give about 350 MB of
-# C++, which takes hours at the default -Os, so it is compiled at -O0. The run takes about 7 minutes.
+# The SD decoder reads blocks that the decoder model has decoded, on three seeds of the line plan.
 $(BUILD)/unit/tb_msn_sd_decoder/run.ok: dv/tb/unit/tb_msn_sd_decoder.sv $(wildcard rtl/*.sv rtl/*/*.sv) \
-    $(SD_F) dv/model/gen_sd_decoder_vectors.py dv/model/msn_sd_decoder_model.py dv/model/msn_sd_channel.py
+    $(SD_F) $(SD_SIM_VLT) dv/model/gen_sd_decoder_vectors.py dv/model/msn_sd_decoder_model.py \
+    dv/model/msn_sd_channel.py
 	mkdir -p $(BUILD)/unit/tb_msn_sd_decoder
 	$(PYTHON) dv/model/gen_sd_decoder_vectors.py --out $(BUILD)/unit/tb_msn_sd_decoder/vectors
-	$(VERILATOR_SIM) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -f $(SD_F) $< --top-module tb_msn_sd_decoder \
+	$(VERILATOR_SIM) $(VERILATOR_SD_HIER) -f $(SD_F) $< --top-module tb_msn_sd_decoder \
 	  -Mdir $(BUILD)/unit/tb_msn_sd_decoder > $(BUILD)/unit/tb_msn_sd_decoder/build.log
-	$(BUILD)/unit/tb_msn_sd_decoder/Vtb_msn_sd_decoder +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
-	  +vectors=$(BUILD)/unit/tb_msn_sd_decoder/vectors | tee $(BUILD)/unit/tb_msn_sd_decoder/run.log
-	grep -q "^TEST PASSED" $(BUILD)/unit/tb_msn_sd_decoder/run.log
+	for seed in $(SD_DECODER_SEEDS); do \
+	  $(BUILD)/unit/tb_msn_sd_decoder/Vtb_msn_sd_decoder +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +seed=$$seed +vectors=$(BUILD)/unit/tb_msn_sd_decoder/vectors \
+	    > $(BUILD)/unit/tb_msn_sd_decoder/run_$$seed.log || exit 1; \
+	  grep "^TEST PASSED" $(BUILD)/unit/tb_msn_sd_decoder/run_$$seed.log || exit 1; \
+	done
 	touch $@
 
 $(BUILD)/unit/%/run.ok: dv/tb/unit/%.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F)
@@ -159,9 +179,9 @@ SD_TB_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh) $(SD_F) 
 top-sd: $(BUILD)/top_sd/Vtb_msn_fec_sd
 	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top_sd --jobs $(JOBS) dv/tests/tests_sd.txt
 
-$(BUILD)/top_sd/Vtb_msn_fec_sd: $(SD_TB_SOURCES)
+$(BUILD)/top_sd/Vtb_msn_fec_sd: $(SD_TB_SOURCES) $(SD_SIM_VLT)
 	mkdir -p $(BUILD)/top_sd
-	$(VERILATOR_SIM) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -f $(SD_F) -f dv/tb/tb_sd.f --top-module tb_msn_fec_sd \
+	$(VERILATOR_SIM) $(VERILATOR_SD_HIER) -f $(SD_F) -f dv/tb/tb_sd.f --top-module tb_msn_fec_sd \
 	  -Mdir $(BUILD)/top_sd > $(BUILD)/top_sd/build.log
 
 # REGISTER HEADER
