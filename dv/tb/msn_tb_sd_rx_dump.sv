@@ -20,6 +20,7 @@ module msn_tb_sd_rx_dump
   longint cycle = 0;  // cycles since the last release of i_rst_n or CTRL.RX_SRST
   int     releases = 0;
   bit     held = 1'b1;
+  bit     restarted = 1'b0;  // new files opened, nothing recorded until the hold is seen
   int     line_fd = 0;
   int     client_fd = 0;
   int     end_fd = 0;
@@ -60,9 +61,10 @@ module msn_tb_sd_rx_dump
   // spans two fails the check.
   always @(posedge i_clk) begin
     if (!i_rst_n || i_rx_held) begin
-      cycle <= 0;
-      held  <= 1'b1;
-    end else begin
+      cycle     <= 0;
+      held      <= 1'b1;
+      restarted <= 1'b0;
+    end else if (!restarted) begin
       if (held) releases <= releases + 1;
       if (line_fd != 0 && i_line_valid) $fdisplay(line_fd, "%0d %h", cycle, i_line_data);
       if (client_fd != 0 && i_rx_tvalid)
@@ -74,9 +76,11 @@ module msn_tb_sd_rx_dump
 
   // NEW DUMP
   // Called while RX_SRST is held. The dump continues in a subfolder from the release on, and the
-  // files before it are closed without an end record.
+  // files before it are closed without an end record. The call can come in the time step of the
+  // edge that completes the CTRL write, ahead of the hold flag, so recording waits for the flag.
   task automatic restart(string subfolder);
     if (!enabled) return;
+    restarted = 1'b1;
     $fclose(line_fd);
     $fclose(client_fd);
     $fclose(end_fd);
