@@ -228,6 +228,10 @@ module tb_msn_fec_sd
       "sd_overrun": test_overrun();
       "sd_loss": test_loss();
       "sd_srst": test_srst();
+      "sd_rst_por": test_rst_por();
+      "sd_tx_srst": test_tx_srst();
+      "sd_burst_srst": test_burst_srst();
+      "sd_prbs": test_prbs();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -25,6 +25,7 @@ endtask
 
 task automatic test_regs_reset();
   localparam logic [31:0] USER = 32'hCAFE_5D01;
+  localparam real DECODE_FRAMES = 5.0;  // past the latency limit of 3 T + 256
   logic [11:0] unmapped[$] = '{
       12'h001,
       12'h014,
@@ -60,7 +61,7 @@ task automatic test_regs_reset();
   reg_write(REG_TX_OH_USER, USER);
   reg_write(REG_TX_COMMIT, 32'h1);
   loopback_start();
-  run_frames(3.0);
+  run_frames(3.0 + DECODE_FRAMES);
   reg_read(REG_IRQ_STATUS, irq);
   if (!irq[IRQ_TX_CFG_APPLIED] || irq[IRQ_TX_CFG_REJECTED] || !irq[IRQ_SYNC] || irq[IRQ_LOF])
     $fatal(1, "IRQ_STATUS 0x%08h in an SD loopback", irq);
@@ -350,4 +351,207 @@ task automatic test_srst();
   if (sink.received == received) $fatal(1, "no word delivered after the RX soft reset");
   snapshot();
   expect_counter(CNT_LOF, counter_base[CNT_LOF]);
+endtask
+
+// FIRST CYCLE AFTER A RESET
+// Samples the APB setup phase and the client handshake in the first cycle after a release, while
+// the calling thread starts an APB read.
+bit first_setup;
+bit first_valid;
+bit first_ready;
+longint first_word;  // index carried by the client word offered in that cycle
+
+task automatic sample_first_cycle();
+  @(posedge i_clk);
+  first_setup = i_psel && !i_penable;
+  first_valid = i_tx_tvalid;
+  first_ready = o_tx_tready;
+  first_word  = longint'(i_tx_tdata[31:0]);
+endtask
+
+task automatic expect_first_cycle(string what, bit ready_required);
+  $display("%s: first cycle after the release: APB setup %0d, tvalid %0d, tready %0d", test_name,
+           first_setup, first_valid, first_ready);
+  if (!first_setup || !first_valid || (ready_required && !first_ready))
+    $fatal(
+        1,
+        "first cycle after %s: APB setup %0d, tvalid %0d, tready %0d",
+        what,
+        first_setup,
+        first_valid,
+        first_ready
+    );
+endtask
+
+// Waits until a client word taken after a reset has come out of the receiver.
+task automatic wait_word_delivered(longint index, longint limit);
+  longint deadline;
+  deadline = now() + limit;
+  while (sink.arrival_edge(
+      index
+  ) < 0) begin
+    if (now() > deadline) $fatal(1, "client word %0d never arrived", index);
+    @(posedge i_clk);
+  end
+endtask
+
+// TEST: SD_RST_POR
+// i_rst_n in mid-traffic on a noiseless loopback. The first cycle after the release carries the
+// setup phase of an APB read and a client word. The receiver relocks on the new transmit chain,
+// and every word taken after the release arrives in order.
+task automatic test_rst_por();
+  localparam longint DELIVERED_WORDS = 200;
+  loopback_start();
+  run_frames(6.0);
+  while (!o_rx_tvalid) @(posedge i_clk);
+  wait_cycles($urandom_range(int'(frame_cycles()), 1));
+
+  sink.allow_loss = 1'b1;
+  client.mode     = SOURCE_SATURATE;
+  fork
+    apply_reset(RESET_CYCLES);
+    // i_rst_n rises after an edge, and the logic sees it at the next one, which is where the
+    // client source raises tvalid.
+    begin
+      bit setup;
+      wait (!i_rst_n);
+      wait (i_rst_n);
+      @(posedge i_clk);
+      setup = i_psel && !i_penable;
+      sample_first_cycle();
+      first_setup = setup;
+    end
+  join
+  client.mode = SOURCE_RATE;
+  expect_first_cycle("i_rst_n", 1'b0);
+
+  wait_rx_sync(frames_to_cycles(6.0) + 2000);
+  wait_word_delivered(first_word, frames_to_cycles(8.0));
+  wait_word_delivered(first_word + DELIVERED_WORDS, frames_to_cycles(12.0));
+  snapshot();
+  expect_counter(CNT_LOF, 0);
+  expect_counter(CNT_UNCORR, 0);
+  result("first_cycle_tready", $sformatf("%0d", first_ready));
+endtask
+
+// TEST: SD_TX_SRST
+// TX_SRST in mid-traffic on a noiseless loopback. The line stream breaks, so the receiver loses
+// the frame and relocks on the new chain. The first cycle after the release carries an APB read
+// and a client word. The receiver keeps the old framing up to the fifth bad alignment word, so
+// the words of the first frames after the release are lost on the way back, and the words from
+// the relock on must arrive in order.
+task automatic test_tx_srst();
+  localparam longint DELIVERED_WORDS = 200;
+  logic   [31:0] status;
+  longint        compared;
+  loopback_start();
+  sink.allow_loss = 1'b1;
+  run_frames(6.0);
+  while (!o_rx_tvalid) @(posedge i_clk);
+  wait_cycles($urandom_range(int'(frame_cycles()), 1));
+
+  reg_write(REG_CTRL, ctrl_value | 32'h1);
+  wait_cycles(int'(frame_cycles()));
+  client.mode = SOURCE_SATURATE;
+  reg_write(REG_CTRL, ctrl_value & ~32'h1);
+  compared = sink.compared;
+  fork
+    reg_read(REG_STATUS, status);
+    sample_first_cycle();
+  join
+  client.mode = SOURCE_RATE;
+  expect_first_cycle("TX_SRST", 1'b1);
+
+  // five bad alignment words, the relock and the decoder latency
+  wait_word_delivered(first_word + DELIVERED_WORDS, frames_to_cycles(20.0));
+  wait_rx_sync(frames_to_cycles(1.0));
+  $display("sd_tx_srst: %0d words compared after the release, %0d skipped in all",
+           sink.compared - compared, sink.skipped);
+  run_frames(real'(frames));
+  loopback_finish();
+  snapshot();
+  expect_counter(CNT_UNCORR, 0);
+  result("tx_srst_first_word", $sformatf("%0d", first_word));
+endtask
+
+// TEST: SD_BURST_SRST
+// A burst of frames at +burst_ebn0 leaves uncorrectable blocks in the decoder, and RX_SRST
+// follows under traffic. The dump restarts at the release, and the model checks everything after
+// it against counters taken relative to a snapshot in the hold.
+task automatic test_burst_srst();
+  localparam real BURST_FRAMES = 4.0;
+  real                    burst_ebn0;
+  longint unsigned        value;
+  logic            [31:0] status;
+  if (!$value$plusargs("burst_ebn0=%f", burst_ebn0)) burst_ebn0 = 3.0;
+  loopback_start();
+  sink.allow_loss = 1'b1;
+  run_frames(6.0);
+  line.set_channel(1'b1, burst_ebn0);
+  run_frames(BURST_FRAMES);
+  line.set_channel(noisy, ebn0_db);
+  wait_cycles(int'(frame_cycles()));
+
+  reg_write(REG_CTRL, ctrl_value | 32'h2);
+  rx_dump.restart("after_srst");
+  snapshot();
+  for (cnt_index_e index = index.first();; index = index.next()) begin
+    read_counter(index, value);
+    counter_base[index] = value;
+    if (index == index.last()) break;
+  end
+  if (counter_base[CNT_UNCORR] == 0)
+    $fatal(1, "no uncorrectable block before the reset at %0.2f dB", burst_ebn0);
+  wait_cycles(int'(frame_cycles()));
+  client.mode = SOURCE_SATURATE;
+  wait_cycles(2);
+  reg_write(REG_CTRL, ctrl_value & ~32'h2);
+  fork
+    reg_read(REG_STATUS, status);
+    sample_first_cycle();
+  join
+  client.mode = SOURCE_RATE;
+  expect_first_cycle("RX_SRST", 1'b1);
+
+  wait_rx_sync(frames_to_cycles(6.0) + 2000);
+  run_frames(real'(frames));
+  loopback_finish();
+  $display("sd_burst_srst: %0d uncorrectable blocks before the reset", counter_base[CNT_UNCORR]);
+  result("uncorrectable_before_reset", $sformatf("%0d", counter_base[CNT_UNCORR]));
+endtask
+
+// TEST: SD_PRBS
+// PRBS31 from the frame builder to the checker over the soft line. The checker must lock and count
+// no error, and the model checks the delivered words and counters.
+task automatic test_prbs();
+  localparam logic [31:0] TX_CFG_PRBS = 32'h1 << 8;
+  logic   [31:0] status;
+  logic   [31:0] irq;
+  longint        deadline;
+  reg_write(REG_RX_CFG, RX_CFG_RESET | 32'h1 << RX_CFG_PRBS_CHK);
+  reg_write(REG_RX_COMMIT, 32'h1);
+  reg_write(REG_TX_CFG, TX_CFG_RESET_SD | TX_CFG_PRBS);
+  reg_write(REG_TX_COMMIT, 32'h1);
+  wait_cycles(2);
+  reg_expect(REG_RX_ACTIVE, RX_CFG_RESET | 32'h1 << RX_CFG_PRBS_CHK);
+  loopback_start();
+  client.enable = 1'b0;
+  sink.check    = SINK_NONE;
+  reg_expect(REG_TX_ACTIVE, TX_CFG_RESET_SD | TX_CFG_PRBS);
+
+  deadline = now() + frames_to_cycles(12.0);
+  do begin
+    if (now() > deadline) $fatal(1, "STATUS.PRBS_LOCK not set after 12 frames in sync");
+    wait_cycles(16);
+    reg_read(REG_STATUS, status);
+  end while (!status[STATUS_PRBS_LOCK]);
+  reg_write(REG_IRQ_STATUS, IRQ_MASK);
+  run_frames(real'(frames));
+  reg_read(REG_IRQ_STATUS, irq);
+  reg_read(REG_STATUS, status);
+  if (irq[IRQ_PRBS_ERROR] || irq[IRQ_PRBS_LOSS] || !status[STATUS_PRBS_LOCK])
+    $fatal(1, "IRQ_STATUS 0x%08h and STATUS 0x%08h after PRBS31 traffic", irq, status);
+  loopback_finish();
+  $display("sd_prbs: %0d PRBS31 words delivered without error", sink.received);
+  result("prbs_words", $sformatf("%0d", sink.received));
 endtask
