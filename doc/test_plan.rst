@@ -124,7 +124,7 @@ Unit testbenches
        against ``decode_block`` of the model, the fixed latency of every
        block, frames 124 cycles apart and at the 126.7-cycle pace with gaps
        inside a block, one overrun, a loss inside a block and relock, and an
-       RX soft reset under traffic (``make test-sd``, outside CI)
+       RX soft reset under traffic, seeds 1 to 3
 
 Top-level tests
 ---------------
@@ -420,7 +420,7 @@ model trace must show the rule being reached, or the case is not written.
 SD top level
 ------------
 
-The list is ``dv/tests/tests_sd.txt`` (``make test-sd``, outside CI). The
+The list is ``dv/tests/tests_sd.txt``, run by ``make test``. The
 testbench ``tb_msn_fec_sd`` sends the transmit line over the soft AWGN channel
 of the specification (``msn_tb_sd_line``) with a valid pattern that paces the
 receive line, and ``check_sd.py`` runs the SD receive model
@@ -455,8 +455,19 @@ receive line, and ``check_sd.py`` runs the SD receive model
    * - ``sd_srst``
      - an RX soft reset with an APB access and a client word in the first
        cycle after it
-
-These tests have not run against the SD decoder yet (see the known issues).
+   * - ``sd_rst_por``
+     - ``i_rst_n`` in mid-traffic, an APB access and a client word in the
+       first cycle after it, relock and every later word in order
+   * - ``sd_tx_srst``
+     - a TX soft reset in mid-traffic, an APB access and a client word in the
+       first cycle after it, loss, relock and the words after it in order
+   * - ``sd_burst_srst``
+     - uncorrectable blocks from a burst at 3.0 dB still in the decoder when
+       an RX soft reset comes, then everything after the release bit for bit
+       with the model
+   * - ``sd_prbs``
+     - PRBS31 from the frame builder to the checker over the soft channel at
+       5.0 dB, lock, no error and no loss of lock
 
 Long run
 --------
