@@ -10,27 +10,10 @@ does not fail the run.
 Not built or not run yet
 ------------------------
 
-* The SD top-level tests (``dv/tests/tests_sd.txt``, ten tests run by
-  ``make test-sd``) are written but have never run against the SD top with its
-  decoder. A Verilator build of the SD top or of the SD decoder testbench gives
-  about 350 MB of C++ and took 40 minutes or more at ``-O0`` on a loaded
-  machine, and the builds of this round were stopped by the memory limit. The
-  tests ran only against a pass-through stand-in for the decoder, where
-  ``sd_regs_reset``, ``sd_lock`` and two clean loopbacks at 199.7 Gb/s passed.
-  So the SD throughput, the end-to-end SD latency against 3 T + 256, lock on
-  the soft line, overrun, loss and relock and the RX soft reset of the SD build
-  are not measured.
-* The SD decoder testbench (``tb_msn_sd_decoder``) passed seeds 1 to 3 when
-  built by hand with the flags of its make rule. It runs in ``make test-sd``,
-  outside CI, for the build time above.
-* The Verilator ``-Wall`` lint of ``msn_sd_decoder`` and ``msn_fec_sd``
-  (``make lint-sd``) has not completed: it ran for more than 20 minutes and
-  was stopped. ``make lint`` runs slang on the SD top, which is clean. The
-  Yosys elaboration of the SD top (``make elab-sd``) has not been run. Each
-  SD decoder unit on its own is clean in Verilator lint, and the buffers,
-  schedule and output units in Yosys elaboration.
-* The SD decoder units have no rows in the mutant table yet, because their
-  tests are outside CI.
+* The SD decoder units have no rows in the mutant table yet. Their tests now
+  run in ``make test``, but their share of the table has not been drawn.
+* The SD top-level tests run on one seed each. The SD build has no long run
+  and no test of a receive shadow commit under traffic.
 * Every HD top-level test now builds with 64 engines, and the 16-engine top
   build is gone. The merged list has not yet run in full on one 64-engine
   build.
@@ -120,9 +103,11 @@ Weaknesses
   wrong words and no ``o_rx_tuser``. The specification allows this outcome.
   Marking these blocks uncorrectable needs a sticky flag in the deframer's
   header tracker and has not been done.
-* The SD build takes the BIP pairing from the deframer's chain flag. The HD
-  build now takes it from the scheduler, and the rule after a loss has not
-  been checked in the SD build.
+* The SD build takes the BIP pairing from the deframer's chain flag, and the
+  HD build from the scheduler. After a loss the SD build compares nothing
+  across the loss, as the specification requires, and ``sd_loss`` matches the
+  model's ``CNT_BIP_ERR`` there. Across an RX soft reset it is checked by
+  ``sd_srst`` and ``sd_burst_srst``.
 * Crossings into a pair entry cleared by a chain restart are dropped at the
   store for L_D + 2 cycles. No directed test covers it.
 * ``LATENCY`` relies on the egress giving the payload count one cycle after
@@ -144,10 +129,25 @@ Weaknesses
   still lets the block through.
 * The SD decoder starts a period 24 cycles after the next frame start and
   assumes the deframer has delivered the last beat of the block by then
-  (assertion ``a_complete_at_tick``). This has not been checked with the SD
-  deframer in a top-level run. After an overrun, frames back to back at
-  exactly 124 cycles leave about one cycle of margin before a buffer is
-  reused, and the overrun test runs at the 126.7-cycle pace only.
+  (assertion ``a_complete_at_tick``). It held in every SD top-level test, at
+  frame spacings of 124 and 126.7 cycles and in a burst at full line rate.
+* A burst of more than three frames at full SD line rate can lose blocks.
+  Each tick is then held back 9 cycles more than the one before, and once
+  the hold-back passes about 13 cycles plus the delay from a frame start to
+  the first beat of its block, a block finds no free buffer and is not
+  taken. The specification does not say what happens to such a block, and
+  the model keeps it. ``sd_overrun`` sends three frames at full rate, and
+  every block passes.
+* The decoder drops a block that is still arriving at a loss, and the
+  aligner flags the loss while the deframer still holds the last beats of
+  the block before it. ``msn_fec_sd`` therefore holds the loss and the fall of
+  sync at the decoder until that block's last beat, so the block is delivered
+  as the specification requires. The HD build does not need this hold.
+* ``sd_tx_srst`` checks the APB access and the client handshake in the first
+  cycle after the TX soft reset, but not that this word arrives, because the
+  looped-back receiver keeps the old framing up to the fifth bad alignment
+  word and loses the first frames after the release. The words from the
+  relock on are compared in order.
 * The DR-1 stress test (m = 256, W = 5, three passes at 6e-3) drops 46% of
   its decodes by the conflict rule and still matches the model bit for bit.
   The rule keeps the output exact, but at that load most repeated decodes

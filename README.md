@@ -83,8 +83,9 @@ In the SD build:
   the soft samples and reads the header from the sign plane, and the egress,
   latency counter, builder and register block take the SD parameters.
 
-The SD top-level tests are written but have not run (see
-`doc/known_issues.rst`, which lists every open point and weakness).
+The SD decoder testbench and the SD top-level tests run in `make test`
+against the real decoder. `doc/known_issues.rst` lists every open point and
+weakness of both builds.
 
 ## Running
 
@@ -95,18 +96,33 @@ galois and pytest.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the HD build, both on the SD encoder and engine, slang on the SD top |
-| `make test` | model self-tests (pytest), unit testbenches, top-level tests with the Python checkers, the register header check |
-| `make elab` | Yosys elaboration of the HD top (64 engines, with the engine, conflict record and window flip plane as black boxes checked once each) and the SD units, with checks for latches, loops, undriven and multiply driven nets |
-| `make test-sd` | the SD decoder testbench and the SD top-level tests (outside CI) |
-| `make lint-sd`, `make elab-sd` | Verilator `-Wall` lint and Yosys elaboration of the SD top (outside CI) |
+| `make lint` | Verilator `-Wall` and slang on the HD build and the SD top, both on the SD encoder and engine |
+| `make test` | model self-tests (pytest), unit testbenches, top-level tests of both builds with the Python checkers, the register header check |
+| `make elab` | Yosys elaboration of the HD top (64 engines, with the engine, conflict record and window flip plane as black boxes checked once each), the SD top (the 16 engines as black boxes) and the SD units, with checks for latches, loops, undriven and multiply driven nets |
+| `make test-sd`, `make lint-sd`, `make elab-sd` | the SD decoder testbench and SD top-level tests, the Verilator lint and the Yosys elaboration of the SD top, each also part of `make test`, `make lint` or `make elab` |
 | `make longrun` | 50,000 looped-back frames at m = 256 with the default tolerance, failing on any loss of frame (outside CI) |
 | `make mutants` | the planted-fault table `dv/mutants/mutants.tsv` against its tests |
 | `make synth`, `make pnr` | ASAP7 synthesis and layout in the OpenROAD flow (outside CI) |
 
 HD top-level tests build the product configuration with 64 engines. The SD
-decoder has 16 engines, and a Verilator build of it produces about 350 MB of
-C++ and takes 40 minutes or more at `-O0`, so its tests stay outside CI.
+builds verilate the Chase-Pyndiah engine once as a hierarchical block
+(`rtl/msn_sd_sim.vlt`) for its 16 instances. Built flat, the SD decoder gave
+352 MB of C++ and took 40 minutes or more to compile at `-O0`. The SD build
+figures are in the table below.
+
+| SD build (Verilator 5.052, default `-Os`, `-j 8`, shared machine) | Front end | Peak memory | C++ | Total |
+|---|---:|---:|---:|---:|
+| `tb_msn_sd_decoder` flat, before | 12 min 13 s | 4.8 GB | 352 MB | over 40 min at `-O0` |
+| `tb_msn_sd_decoder` hierarchical, after | 11 s and 23 s for the engine | 0.54 GB | 31 MB and 27 MB for the engine | 3 min 24 s |
+| `tb_msn_fec_sd` hierarchical, after | 107 s and 20 s for the engine | 0.57 GB | 39 MB and 27 MB for the engine | 3 min 28 s |
+| SD top lint (`make lint-sd`) | 95 s and 19 s for the engine | 0.50 GB | | 2 min 5 s |
+
+The totals after the change reused the engine objects through ccache
+(`OBJCACHE=ccache`). Without the cache, and before the buffer transposes were
+rewritten, the hierarchical builds took 7 min 43 s (decoder testbench) and
+8 min 52 s (SD top) with a peak of 0.67 GB. The decoder testbench runs about
+9,000 cycles in 20 s of CPU time, and an SD top-level test of 100 frames takes
+about 40 s of CPU time.
 
 The HD window at m = 512 holds 7.08 Mbit of SRAM in 2,368 `fakeregfile_128x64`
 macros and 274 kbit of flops, against the 2 Mbit of received bits that eight
@@ -134,8 +150,15 @@ slot commits in one cycle while the output reads a column tile per cycle
 | HD rate and latency at 64 engines, all 15 modes, W = 7, two passes | 400 Gb/s, no FIFO overflow, no line stall, fixed latency <= (W+1) T + 256 | 400 Gb/s in every mode, `o_tx_tready` never low, no underrun, words bit for bit with the model, latency per mode in the table below | `make test` (`rx_rate_*`) |
 | Decoder corner cases at 64 engines (DR-1, DR-2 twice, DR-5 with the stored-syndrome checker, miscorrection into the outgoing block) | bit for bit with the model | bit for bit; drop rate 46% at m = 256, W = 5, 3 passes, 6e-3 (DR-1 stress) and 1.9% at m = 320, W = 5, 4 passes, 4e-3 | `make test` (`dec_dr*`, `dec_miscorrect`) |
 | Configuration limit at 64 engines, every m | the set at the limit runs, one step above is rejected | as required, traffic and active set untouched by the rejected commit | `make test` (`rx_cfg_limit_*_64`) |
-| SD throughput | 200 Gb/s | not measured: the SD top-level tests have not run | `make test-sd` (`sd_rate_200g`) |
-| SD decoder latency, frame start at the decoder to first decoded beat | fixed, within 3 T + 256 = 628 cycles end to end | 416 cycles for every block at frame spacings of 124 and 126.7 cycles, seeds 1 to 3; aligner and egress delay not measured | `make test-sd` (`tb_msn_sd_decoder`) |
+| SD client rate, 20 back-to-back frames at 126.7 cycles | 200 Gb/s, no FIFO overflow, no line stall | 199.7 Gb/s taken, `o_tx_tready` never low, 0 underruns, every word delivered once and in order (longest transit 598 cycles); 200.0 Gb/s over 100 frames in the decoding tests and 199.9 Gb/s with frames 124 cycles apart | `make test` (`sd_rate_200g`, `sd_dec_*`, `sd_pace124`) |
+| SD latency, word holding the first block sample to the first client word | fixed, at most 3 T + 256 = 628 cycles | 426 to 429 cycles, the same for every block with the same first data slot, `LATENCY` read back equal | `make test` (`sd_rate_200g`, `sd_dec_*`, `sd_pace124`, `sd_prbs`) |
+| SD decoder latency, frame start at the decoder to first decoded beat | fixed | 416 cycles for every block at frame spacings of 124 and 126.7 cycles, seeds 1 to 3 | `make test` (`tb_msn_sd_decoder`) |
+| SD decoded output against the model, 100 frames at Eb/N0 of 5.0, 4.35 and 3.0 dB | bit for bit | bit for bit, words, `o_rx_tuser` and counters; 0, 55 and 107 of 107 output blocks uncorrectable | `make test` (`sd_dec_*`) |
+| SD lock time from 8 offsets at 0 and 180 degrees | 3 frames | 1.05 frames at most | `make test` (`sd_lock`) |
+| SD overrun, 3 frames at full line rate | counted, blocks passed on undecoded and marked | 3 overruns counted with `IRQ_STATUS.SD_OVERRUN`, the 3 blocks delivered as hard decisions with `o_rx_tuser`, output and counters bit for bit with the model | `make test` (`sd_overrun`) |
+| SD loss and relock with blocks in the decoder | loss on the fifth bad word, earlier blocks delivered | loss 630 cycles after a 3-sample slip, relock, `CNT_LOF` = 1, output, BIP-8 errors and counters bit for bit with the model | `make test` (`sd_loss`) |
+| SD resets in mid-traffic (power-on, TX soft, RX soft, RX soft after an uncorrectable burst) | an APB access and a client word in the first cycle after each | an APB setup phase and a client handshake in the first cycle after each reset; after `i_rst_n` relock and every later word in order; after `RX_SRST` output and counters bit for bit with the model, also with two uncorrectable blocks of the burst in the decoder at the reset; after `TX_SRST` one loss of frame, relock and the words from the relock on in order | `make test` (`sd_rst_por`, `sd_tx_srst`, `sd_srst`, `sd_burst_srst`) |
+| SD PRBS31 end to end, 20 frames at 5.0 dB | no error | 1,650 PRBS31 words, the checker locked, 0 errors and no loss of lock, output and counters bit for bit with the model | `make test` (`sd_prbs`) |
 | HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` runs 16 engines; the 64-engine runs are by hand (`tb_msn_hd_window -GENGINES=64`) |
 | Clock | 450 MHz on ASAP7 | met before placement by every unit in the Synthesis tables (worst slack 86 ps, engine array); window, syndrome store and full top not synthesized | `make synth` |
 
