@@ -30,7 +30,7 @@ PARAMS_msn_hd_engine := TAG_W 4
 # store ran out of 8 GB in the coarse passes, so each group of index units is a black box.
 # The ABC speed script ran for 40 minutes on one store group without finishing, so these units
 # are mapped with the area script, one mapping pass followed by buffering and sizing. On the
-# store group the area script in turn runs out of 8 GB in its choice pass.
+# store group the area script in turn runs out of 8 GB.
 FLAT_ARGS := SYNTH_HIERARCHICAL=0 SYNTH_ARGS="-noabc -noshare" ABC_AREA=1
 $(foreach unit,$(HD_UNITS) $(SD_UNITS) msn_hd_synd_group msn_hd_window_plane msn_hd_window_band \
   msn_hd_window_out msn_sd_dec_buffers msn_sd_dec_output,$(eval FLOW_ARGS_$(unit) := $(FLAT_ARGS)))
