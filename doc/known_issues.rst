@@ -27,11 +27,19 @@ Not built or not run yet
   reset tests run in the HD build only.
 * ``CNT_LOF_FRAMES`` is not predicted by the decoder model. ``check_dec``
   compares the other receive counters.
-* The syndrome store and the window have no synthesis figures at product
-  size (the store was stopped by the memory limit at 5.3 GB, the window
-  configuration with its planes as black boxes has not run), and the full HD
-  top has not been synthesized. The engine array was timed by hand with the
-  engine as an OpenSTA timing model, not through ``make synth``.
+* The syndrome store, the window and the SD decoder have no synthesis
+  figures at product size, and the full HD top has not been synthesized. One
+  group of 64 index units of the store ran out of 8 GB in ABC with the area
+  script and did not finish in 40 minutes with the speed script. The window
+  plane needed more than 10 GB in Yosys and ABC together and was stopped, and
+  the band, output and SD units have not run in a synthesis slot. The engine
+  array has not been rerun through ``make synth`` since the conflict record
+  changed. Its figures are from a hand-timed run with the engine as an
+  OpenSTA timing model.
+* ``make pnr`` has run on ``msn_regs`` only. The other blocks in its list
+  (``msn_perf_mon``, ``msn_tx_gearbox``, ``msn_rx_aligner``, ``msn_hd_engine``)
+  have not been laid out, and the gate-level test of a synthesized netlist has
+  not been run.
 * The 64-engine runs of ``tb_msn_hd_window`` (band-fill slack exactly as
   derived) are by hand. ``make test`` builds the window testbench with 16
   engines. The unit testbenches build with fully unrolled loops, as before.

@@ -160,7 +160,7 @@ slot commits in one cycle while the output reads a column tile per cycle
 | SD resets in mid-traffic (power-on, TX soft, RX soft, RX soft after an uncorrectable burst) | an APB access and a client word in the first cycle after each | an APB setup phase and a client handshake in the first cycle after each reset; after `i_rst_n` relock and every later word in order; after `RX_SRST` output and counters bit for bit with the model, also with two uncorrectable blocks of the burst in the decoder at the reset; after `TX_SRST` one loss of frame, relock and the words from the relock on in order | `make test` (`sd_rst_por`, `sd_tx_srst`, `sd_srst`, `sd_burst_srst`) |
 | SD PRBS31 end to end, 20 frames at 5.0 dB | no error | 1,650 PRBS31 words, the checker locked, 0 errors and no loss of lock, output and counters bit for bit with the model | `make test` (`sd_prbs`) |
 | HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` runs 16 engines; the 64-engine runs are by hand (`tb_msn_hd_window -GENGINES=64`) |
-| Clock | 450 MHz on ASAP7 | met before placement by every unit in the Synthesis tables (worst slack 86 ps, engine array); window, syndrome store and full top not synthesized | `make synth` |
+| Clock | 450 MHz on ASAP7 | met before placement by every unit with figures in the Synthesis tables (worst slack 86 ps, engine array); window, syndrome store, SD decoder and full top not synthesized | `make synth` |
 
 ### Build cost of the HD top-level testbench
 
@@ -238,29 +238,41 @@ figures deserve a note:
   reports, the longer of these chains takes about 1.1 ns, well inside the period,
   but only a top-level run checks it.
 
-### HD units at product size
+### Large units at product size
 
 The whole HD build does not fit in the 24 GB of the build machine, so every unit
 is synthesized at product size on its own. A unit that is too large for one
 Yosys run is built from its distinct submodules. `syn/Makefile` lists them for
 each unit (`BLACKBOXES_<unit>`). Each one is synthesized once as a unit of its
 own and kept as a black box in the parent, and the parent is timed with their
-netlists linked in, so every path through their ports is checked. Cells and
-flops of a parent include every instance of its black boxes. The RAM wrapper
-maps to `fakeregfile_128x64` under `MSN_ASAP7_MACROS`, and the flow keeps these
-macros as black boxes with their liberty timing.
+netlists linked in, so every path through their ports is checked. A black box
+with many instances (`MODELS_<unit>`) is linked instead as the OpenSTA timing
+model of its own netlist (`write_timing_model`), which keeps the delay from each
+port to its registers and its combinational arcs. Cells and flops of a parent
+include every instance of its black boxes.
 
 These units are left out of the default `UNITS` because of their run time and
-memory. They are run by name, for example `make synth UNITS=msn_hd_engine_array`,
-which builds the black boxes first. Run time and peak memory are those of the
-Yosys step on a shared machine, so the times are pessimistic.
+memory, and they run by name, for example
+`make synth UNITS=msn_hd_syndrome_store`, which builds the black boxes first.
+They and their black boxes are synthesized flat, without the SAT-based sharing
+pass and with the ABC area script (`FLAT_ARGS`), because sharing ran for over
+ten minutes on the array shell and the ABC speed script for over 40 minutes on
+one store group without finishing. The engine array and conflict record rows
+below are from earlier runs with the ABC speed script. Run time and peak memory
+are those of the Yosys step on a shared machine, so the times are pessimistic.
 
 | Unit | Black boxes | Cells | Flops | Macros | Worst slack (ps) | Worst path | Yosys time | Yosys peak memory |
 |---|---|---:|---:|---:|---:|---|---:|---:|
 | `msn_hd_conflict_record` | none | 83,818 | 0 | 0 | 894 | `i_valid` to `o_record`, 30 levels | 23 min | 1.3 GB |
 | `msn_hd_engine_array` | `msn_hd_engine`, `msn_hd_conflict_record` | 3,038,074 | 113,026 | 0 | 86 | `i_flush` to `record_r` of age 2, 34 levels (register to register 682) | 13 min | 3.0 GB |
-| `msn_hd_syndrome_store` | none | | | | | not completed | | over 5.3 GB |
-| `msn_hd_window` | `msn_hd_window_plane`, `msn_hd_window_band`, `msn_hd_window_out` | | | | | not run | | |
+| `msn_hd_synd_group` | none | | 23,616 (RTL) | 0 | | not completed: ABC out of 8 GB | 8.5 min | 8.4 GB |
+| `msn_hd_syndrome_store` | `msn_hd_synd_group` (model) | | | | | not run, waits for the group | | |
+| `msn_hd_window_plane` | none | | | 1,024 (RTL) | | not completed: stopped in ABC | over 7 min | over 10 GB |
+| `msn_hd_window_band` | none | | | | | not completed: ABC out of a 2 GB limit | 1.4 min | 1.3 GB |
+| `msn_hd_window_out` | none | | | | | not completed: ABC out of a 2 GB limit | 1.9 min | 1.3 GB |
+| `msn_hd_window` | `msn_hd_window_plane`, `msn_hd_window_band`, `msn_hd_window_out` | | | 2,368 (RTL) | | not run, waits for its black boxes | | |
+| `msn_sd_engine` | none | | | | | not run | | |
+| `msn_sd_decoder` | `msn_sd_engine` (model), `msn_sd_dec_buffers`, `msn_sd_dec_output` | | | | | not run | | |
 
 Notes on these units:
 
@@ -271,23 +283,43 @@ Notes on these units:
   so it is synthesized with `TAG_W = 4`, and its row in the first table is that
   run (2 minutes, 0.3 GB).
 - The array shell alone has 158,404 cells and 46,594 flops, and the rest are its
-  64 engines and 15 conflict records. Two runs of the shell spent over 10 minutes
-  each in the SAT-based sharing pass without finishing, so the shell is
-  synthesized flat without it (`FLOW_ARGS_msn_hd_engine_array`). It was timed with the 15 record netlists
-  linked in and the engine as an OpenSTA timing model of its own netlist
-  (`write_timing_model`), because the run with all 64 engine netlists did not
-  fit in the time available. The worst path is the flush input, with its 30%
-  port budget, through a conflict record.
-- The syndrome store was stopped by the kernel out-of-memory killer at 5.3 GB in
-  the SAT-based sharing pass, while other builds held most of the memory. It has
-  no figures yet.
-- The window is listed with its plane, band and output submodules as black
-  boxes. Their default parameters are the product values. It has not been run
-  in that form.
+  64 engines and 15 conflict records. It was timed by hand with the 15 record
+  netlists and the engine model, before `make synth` had models. The worst path
+  is the flush input, with its 30% port budget, through a conflict record. The
+  conflict record has changed since, and the array has not been rerun through
+  `make synth`.
+- No row of the store or the window has figures yet. Figures marked (RTL) are
+  counted from the RTL, not from a netlist.
+- The syndrome store in one piece ran out of its 8 GB limit after 4.5 minutes
+  in the coarse passes (6.7 GB resident). Its index units are now built as
+  eight groups of 64 (`msn_hd_synd_group`), each with 23,616 flops of stored
+  syndromes and its own crossing map, and the group is the black box. One
+  group needs 1.4 GB up to technology mapping. ABC then ran for 40 minutes
+  with the speed script without finishing, and the area script ran out of
+  8 GB in ABC after 8.5 minutes. A lighter mapping script or smaller groups
+  are the next things to try.
+- The window plane reached 6.3 GB in Yosys before mapping, and ABC took another
+  5 GB within two minutes, more than one synthesis slot. It was stopped. The
+  band and output units ran out of a 2 GB limit in ABC, at 1.3 GB resident,
+  and need a run in a synthesis slot.
+- The RAM wrapper maps every array behind it to `fakeregfile_128x64` tiles
+  under `MSN_ASAP7_MACROS`, whatever its size, so nothing reaches the flow's
+  memory limit. In the window these are the data plane (8 banks of 576 x 512
+  bits, 40 macros each) and the two flip planes (1,024 banks of 36 x 64 bits
+  each, one macro per bank). The stored syndromes, the band and the valid bits
+  are flops.
+- The SD engine (about 483,000 generic cells) and the SD decoder have not been
+  synthesized.
 
 ## Notes
 
 - `make pnr` lays out the blocks listed in `syn/Makefile` one at a time from
-  one config and SDC, because the full HD build is several million cells.
-  It has not been run on this design yet. `make synth` has been run on the
-  units in its table.
+  one config and SDC, because the full HD build is several million cells
+  (`make pnr BLOCKS=msn_regs` runs one). `msn_regs` has been laid out at 30%
+  core use, because its 1,353 ports need the longer die edge. Every net was
+  routed with no router DRC violation, and the routed design has setup slack
+  of 192 ps at the slow corner (WC) and 507 ps at the fast corner (BC), and
+  hold slack of 3 ps (WC) and 5 ps (BC), read from `6_final.odb` and its
+  parasitics. Detailed routing took 17 minutes and 3.1 GB on two threads, and
+  ran out of a 4 GB limit on eight. The other blocks have not been laid out.
+  `make synth` has been run on the units in its tables.
