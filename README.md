@@ -172,12 +172,13 @@ process.
 | Build | Verilator | Generated C++ | C++ compile |
 |---|---|---|---|
 | Loops fully unrolled (before) | 8.5 min, 5.7 GB | 648 MB in 910 files | 50 min on three jobs (earlier run) |
-| Loops over 16 iterations kept (`--unroll-count 16`) | 13.5 min at a load of 15 to 19, 3.9 GB | 330 MB | not completed (see below) |
+| Loops over 16 iterations kept (`--unroll-count 16`) | 13.5 min at a load of 15 to 19, 3.9 GB | 330 MB in 329 files | 83 files in 14 min at `-Os`, then the other 246 in 3.8 min at `-O0`, 3.2 GB, eight jobs |
 
-The 64 engines are 146 MB of the C++ and the test sequence about 20 MB in one
-function. Hierarchical verilation, which would compile the engine once, does
-not work for modules with parameters in Verilator 5.052
-(`doc/known_issues.rst`).
+The `-O0` build simulates about 37 cycles a second (`regs_reset`, 1,000
+cycles in 27 s, three runs in parallel on the loaded machine). The 64 engines
+are 146 MB of the C++ and the test sequence about 20 MB in one function.
+Hierarchical verilation, which would compile the engine once, does not work
+for modules with parameters in Verilator 5.052 (`doc/known_issues.rst`).
 
 ### HD latency per mode
 
