@@ -35,32 +35,61 @@ module msn_tb_apb_master
   // is the next cycle, and the task returns at the edge that completes the access phase.
   // Nonblocking updates are avoided here because Verilator does not keep their order when a
   // transfer ends and the next one starts on the same edge.
+  // The bus is driven by one process below, and the task only hands it the request. Verilator
+  // inlines every task call into the test sequence, so a small task keeps that code small.
+  bit          request = 1'b0;
+  bit          request_write;
+  logic [11:0] request_address;
+  logic [31:0] request_wdata;
+  logic [ 3:0] request_strobe;
+  logic [31:0] response_rdata;
+  logic        response_error;
+  event        response_done;
+
   task automatic transfer(input bit write, input logic [11:0] address, input logic [31:0] wdata,
                           input logic [3:0] strobe, output logic [31:0] rdata, output logic error);
-    int waited;
-    busy = 1'b1;
-    @(negedge i_clk);
-    o_psel    = 1'b1;
-    o_penable = 1'b0;
-    o_pwrite  = write;
-    o_paddr   = address;
-    o_pwdata  = write ? wdata : 32'h0;
-    o_pstrb   = write ? strobe : 4'h0;
-    @(negedge i_clk);
-    o_penable = 1'b1;
-    waited    = 0;
-    do begin
-      @(posedge i_clk);
-      waited++;
-      if (waited > READY_TIMEOUT)
-        $fatal(1, "APB %s of 0x%03h: no pready", write ? "write" : "read", address);
-    end while (!i_pready);
-    rdata  = i_prdata;
-    error  = i_pslverr;
-    busy   = 1'b0;
-    ending = 1'b1;
-    transfers++;
+    busy            = 1'b1;
+    request_write   = write;
+    request_address = address;
+    request_wdata   = wdata;
+    request_strobe  = strobe;
+    request         = 1'b1;
+    @(response_done);
+    rdata = response_rdata;
+    error = response_error;
   endtask
+
+  initial begin
+    int waited;
+    forever begin
+      wait (request);
+      @(negedge i_clk);
+      o_psel    = 1'b1;
+      o_penable = 1'b0;
+      o_pwrite  = request_write;
+      o_paddr   = request_address;
+      o_pwdata  = request_write ? request_wdata : 32'h0;
+      o_pstrb   = request_write ? request_strobe : 4'h0;
+      @(negedge i_clk);
+      o_penable = 1'b1;
+      waited    = 0;
+      do begin
+        @(posedge i_clk);
+        waited++;
+        if (waited > READY_TIMEOUT)
+          $fatal(
+              1, "APB %s of 0x%03h: no pready", request_write ? "write" : "read", request_address
+          );
+      end while (!i_pready);
+      response_rdata = i_prdata;
+      response_error = i_pslverr;
+      request        = 1'b0;
+      busy           = 1'b0;
+      ending         = 1'b1;
+      transfers++;
+      ->response_done;
+    end
+  end
 
   // back to idle unless the next transfer has started
   always @(negedge i_clk) begin
