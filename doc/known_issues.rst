@@ -15,8 +15,11 @@ Not built or not run yet
 * The SD top-level tests run on one seed each. The SD build has no long run
   and no test of a receive shadow commit under traffic.
 * Every HD top-level test now builds with 64 engines, and the 16-engine top
-  build is gone. The merged list has not yet run in full on one 64-engine
-  build.
+  build is gone. The merged list has not run in full on one 64-engine build.
+  On a build of an earlier state (C++ mostly at ``-O0``), ``regs_reset``,
+  ``irq`` and ``cnt_snapshot`` passed. That build simulates about 37 cycles a
+  second, so the list may not fit the time of ``.ci/run`` at eight jobs. The
+  list has not been timed.
 * ``rx_cfg_limit_<m>`` now takes its legal path: the set at the limit is
   applied before sync, and the sets one pass and one block above it are
   rejected under traffic. A set rejected before sync, which the 16-engine
