@@ -175,7 +175,9 @@ process.
 | Loops over 16 iterations kept (`--unroll-count 16`) | 13.5 min at a load of 15 to 19, 3.9 GB | 330 MB in 329 files | 83 files in 14 min at `-Os`, then the other 246 in 3.8 min at `-O0`, 3.2 GB, eight jobs |
 
 The `-O0` build simulates about 37 cycles a second (`regs_reset`, 1,000
-cycles in 27 s, three runs in parallel on the loaded machine). The 64 engines
+cycles in 27 s, three runs in parallel on the loaded machine). A fully unrolled
+build at `-Os` ran the same test in 5.2 s, alone, and took 53 minutes to build
+at eight jobs on the loaded machine, with a Verilator peak of 7.0 GB. The 64 engines
 are 146 MB of the C++ and the test sequence about 20 MB in one function.
 Hierarchical verilation, which would compile the engine once, does not work
 for modules with parameters in Verilator 5.052 (`doc/known_issues.rst`).
