@@ -28,10 +28,9 @@ PARAMS_msn_hd_engine := TAG_W 4
 # SAT-based resource sharing ran for over ten minutes on the array shell without finishing,
 # so the large units and their black boxes are synthesized flat without it. The whole syndrome
 # store ran out of 8 GB in the coarse passes, so each group of index units is a black box.
-# The ABC speed script ran for 40 minutes on one store group without finishing, so these units
-# are mapped with the area script, one mapping pass followed by buffering and sizing. On the
-# store group the area script in turn runs out of 8 GB.
-FLAT_ARGS := SYNTH_HIERARCHICAL=0 SYNTH_ARGS="-noabc -noshare" ABC_AREA=1
+# They keep the ABC speed script. The area script ran out of 8 GB in ABC on a store group and on
+# the window output unit, whose Yosys steps need about 1.3 GB before mapping.
+FLAT_ARGS := SYNTH_HIERARCHICAL=0 SYNTH_ARGS="-noabc -noshare"
 $(foreach unit,$(HD_UNITS) $(SD_UNITS) msn_hd_synd_group msn_hd_window_plane msn_hd_window_band \
   msn_hd_window_out msn_sd_dec_buffers msn_sd_dec_output,$(eval FLOW_ARGS_$(unit) := $(FLAT_ARGS)))
 # The register block has over 1,300 ports, more than the pin slots of a die at 50% use.
