@@ -34,8 +34,9 @@ Not built or not run yet
   figures at product size, and the full HD top has not been synthesized. One
   group of 64 index units of the store ran out of 8 GB in ABC with the area
   script and did not finish in 40 minutes with the speed script. The window
-  plane needed more than 10 GB in Yosys and ABC together and was stopped, and
-  the band, output and SD units have not run in a synthesis slot. The engine
+  plane needed more than 10 GB in Yosys and ABC together and was stopped, the
+  window output unit ran out of 8 GB in ABC with the area script, and the
+  band was stopped in ABC. The SD units have not run. The engine
   array has not been rerun through ``make synth`` since the conflict record
   changed. Its figures are from a hand-timed run with the engine as an
   OpenSTA timing model.

@@ -258,11 +258,12 @@ These units are left out of the default `UNITS` because of their run time and
 memory, and they run by name, for example
 `make synth UNITS=msn_hd_syndrome_store`, which builds the black boxes first.
 They and their black boxes are synthesized flat, without the SAT-based sharing
-pass and with the ABC area script (`FLAT_ARGS`), because sharing ran for over
-ten minutes on the array shell and the ABC speed script for over 40 minutes on
-one store group without finishing. The engine array and conflict record rows
-below are from earlier runs with the ABC speed script. Run time and peak memory
-are those of the Yosys step on a shared machine, so the times are pessimistic.
+pass (`FLAT_ARGS`), because sharing ran for over ten minutes on the array shell
+without finishing. They keep the ABC speed script. The area script was tried
+and ran out of 8 GB in ABC on a store group and on the window output unit.
+The engine array and conflict record rows below are from earlier runs. Run time
+and peak memory are those of the Yosys step on a shared machine, so the times
+are pessimistic.
 
 | Unit | Black boxes | Cells | Flops | Macros | Worst slack (ps) | Worst path | Yosys time | Yosys peak memory |
 |---|---|---:|---:|---:|---:|---|---:|---:|
@@ -271,8 +272,8 @@ are those of the Yosys step on a shared machine, so the times are pessimistic.
 | `msn_hd_synd_group` | none | | 23,616 (RTL) | 0 | | not completed: ABC out of 8 GB | 8.5 min | 8.4 GB |
 | `msn_hd_syndrome_store` | `msn_hd_synd_group` (model) | | | | | not run, waits for the group | | |
 | `msn_hd_window_plane` | none | | | 1,024 (RTL) | | not completed: stopped in ABC | over 7 min | over 10 GB |
-| `msn_hd_window_band` | none | | | | | not completed: ABC out of a 2 GB limit | 1.4 min | 1.3 GB |
-| `msn_hd_window_out` | none | | | | | not completed: ABC out of a 2 GB limit | 1.9 min | 1.3 GB |
+| `msn_hd_window_band` | none | | | | | not completed: stopped in ABC | over 3 min | over 6 GB |
+| `msn_hd_window_out` | none | | | | | not completed: ABC out of 8 GB | 5.1 min | 8.4 GB |
 | `msn_hd_window` | `msn_hd_window_plane`, `msn_hd_window_band`, `msn_hd_window_out` | | | 2,368 (RTL) | | not run, waits for its black boxes | | |
 | `msn_sd_engine` | none | | | | | not run | | |
 | `msn_sd_decoder` | `msn_sd_engine` (model), `msn_sd_dec_buffers`, `msn_sd_dec_output` | | | | | not run | | |
@@ -302,9 +303,11 @@ Notes on these units:
   8 GB in ABC after 8.5 minutes. A lighter mapping script or smaller groups
   are the next things to try.
 - The window plane reached 6.3 GB in Yosys before mapping, and ABC took another
-  5 GB within two minutes, more than one synthesis slot. It was stopped. The
-  band and output units ran out of a 2 GB limit in ABC, at 1.3 GB resident,
-  and need a run in a synthesis slot.
+  5 GB within two minutes, more than one synthesis slot, so it was stopped. The
+  band and output units need about 1.3 GB in Yosys before mapping. With the
+  area script, ABC ran out of 8 GB on the output unit and had reached 4.9 GB on
+  the band when it was stopped at the end of the session. None of the window
+  units has run with the speed script.
 - The RAM wrapper maps every array behind it to `fakeregfile_128x64` tiles
   under `MSN_ASAP7_MACROS`, whatever its size, so nothing reaches the flow's
   memory limit. In the window these are the data plane (8 banks of 576 x 512
