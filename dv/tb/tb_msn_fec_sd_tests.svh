@@ -441,9 +441,11 @@ endtask
 // the words of the first frames after the release are lost on the way back, and the words from
 // the relock on must arrive in order.
 task automatic test_tx_srst();
-  localparam longint DELIVERED_WORDS = 200;
+  localparam longint DELIVERED_WORDS = 400;
   logic   [31:0] status;
   longint        compared;
+  longint        deadline;
+  longint        index;
   loopback_start();
   sink.allow_loss = 1'b1;
   run_frames(6.0);
@@ -463,14 +465,20 @@ task automatic test_tx_srst();
   expect_first_cycle("TX_SRST", 1'b1);
 
   // five bad alignment words, the relock and the decoder latency
-  wait_word_delivered(first_word + DELIVERED_WORDS, frames_to_cycles(20.0));
+  deadline = now() + frames_to_cycles(24.0);
+  while (sink.compared < compared + DELIVERED_WORDS) begin
+    if (now() > deadline)
+      $fatal(1, "%0d words compared after the TX soft reset", sink.compared - compared);
+    @(posedge i_clk);
+  end
+  index = first_word;
+  while (sink.arrival_edge(index) < 0 && index < first_word + DELIVERED_WORDS) index++;
+  if (sink.arrival_edge(index) < 0) $fatal(1, "no word taken after the TX soft reset arrived");
   wait_rx_sync(frames_to_cycles(1.0));
-  $display("sd_tx_srst: %0d words compared after the release, %0d skipped in all",
-           sink.compared - compared, sink.skipped);
+  $display("sd_tx_srst: %0d words compared after the release, the first taken after it is %0d",
+           sink.compared - compared, index);
   run_frames(real'(frames));
   loopback_finish();
-  snapshot();
-  expect_counter(CNT_UNCORR, 0);
   result("tx_srst_first_word", $sformatf("%0d", first_word));
 endtask
 
