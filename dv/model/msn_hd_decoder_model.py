@@ -621,7 +621,9 @@ def output_cycle(win: Window, b: int, cfg: DecoderConfig) -> int | None:
     delay = output_delay(cfg.window, mm.mode_info(blk.mode).m)
     start = max(blk.cycle + delay, win.periods[last] - D_P) + OUTPUT_OFFSET
     # the header decision of frame b+W, unless period b+W-1 is a flywheel period
-    if last < len(win.blocks) and win.blocks[last].next_header is not None:
+    if last < len(win.blocks):
+        if win.blocks[last].next_header is None:
+            return None
         start = max(start, win.blocks[last].next_header + D_H)
     return start
 
