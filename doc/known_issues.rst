@@ -28,8 +28,6 @@ Not built or not run yet
   transmit commit in the exact cycle of a frame boundary is not pinned
   (commits within a few cycles of a boundary are skipped by the test), and the
   reset tests run in the HD build only.
-* ``CNT_LOF_FRAMES`` is not predicted by the decoder model. ``check_dec``
-  compares the other receive counters.
 * The syndrome store, the window and the SD decoder have no synthesis
   figures at product size, and the full HD top has not been synthesized. One
   group of 64 index units of the store ran out of 8 GB in ABC with the area
@@ -59,8 +57,21 @@ Not built or not run yet
 Failing tests
 -------------
 
-None. ``prbs_e2e_256_4`` passed on the 64-engine build after its testbench
-fix and left ``dv/tests/known_failures.txt``.
+These ran once on the 64-engine build and fail. They are named in
+``dv/tests/known_failures.txt``.
+
+* ``dec_dr10_slip`` and ``rx_case_loss_block``: ``CNT_LOF_FRAMES`` reads 6
+  where the decoder model counts 8 and 7. The model counts every flywheel
+  period start from the loss up to the first period of the window after the
+  relock. The specification does not say exactly which period ends the count,
+  so the rule has to be pinned before the model or the RTL changes.
+* ``rx_cfg_traffic``: after a commit that changes W, ``STATUS.RX_CFG_WAIT`` is
+  set but ``RX_ACTIVE`` already reads the new set, where the specification
+  keeps the old set active until the window is empty.
+* ``tx_commit_edge``: a transmit commit written one cycle before the cycle in
+  which ``CNT_TX_FRAMES`` counts a frame does not reach that frame. The
+  specification does not tie the transmit frame boundary to a cycle seen at
+  the ports, so the test takes the counter's cycle as the boundary.
 
 Mutants
 -------
