@@ -687,7 +687,8 @@ class DecoderRun:
 
 def lof_frames(windows: list, until: int | None) -> int | None:
     """CNT_LOF_FRAMES: flywheel period starts after each loss, before cycle until or before the
-    first period of the next window. None when a loss is still counting and until is unknown."""
+    first block of the next window arrives. None when a loss is still counting and until is
+    unknown."""
     count = 0
     for w, win in enumerate(windows):
         if win.end != "loss" or not win.periods or win.blocks[-1].next_cycle is None:
@@ -695,7 +696,7 @@ def lof_frames(windows: list, until: int | None) -> int | None:
         last = win.blocks[-1]
         step = last.next_cycle - last.cycle
         first = win.periods[len(win.blocks) - 1]
-        later = [p for nxt in windows[w + 1:] for p in nxt.periods[:1]]
+        later = [nxt.blocks[0].cycle for nxt in windows[w + 1:] if nxt.blocks]
         end = later[0] if later else until
         if end is None:
             return None

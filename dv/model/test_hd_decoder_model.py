@@ -386,11 +386,11 @@ def test_flywheel_after_a_loss():
     assert result.counters["lof"] == 1
     first, second = result.windows[0], result.windows[1]
 
-    # a count at every flywheel period start from the loss up to the first period of the window
-    # after the relock
+    # a count at every flywheel period start from the loss until the first block of the window
+    # after the relock arrives
     step = first.blocks[-1].next_cycle - first.blocks[-1].cycle
-    ticks = range(first.periods[len(first.blocks) - 1] + step, second.periods[0], step)
-    assert result.counters["lof_frames"] == len(ticks) > mm.RX_WINDOW_DEFAULT
+    ticks = range(first.periods[len(first.blocks) - 1] + step, second.blocks[0].cycle, step)
+    assert result.counters["lof_frames"] == len(ticks) >= mm.RX_WINDOW_DEFAULT - 1
     assert dm.lof_frames(result.windows[:1], None) is None
     assert dm.lof_frames(result.windows[:1], ticks[2]) == 2
     assert dm.lof_frames(result.windows[:1], ticks[2] + 1) == 3
