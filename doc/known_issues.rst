@@ -60,11 +60,6 @@ Failing tests
 These ran once on the 64-engine build and fail. They are named in
 ``dv/tests/known_failures.txt``.
 
-* ``dec_dr10_slip`` and ``rx_case_loss_block``: ``CNT_LOF_FRAMES`` reads 6
-  where the decoder model counts 8 and 7. The model counts every flywheel
-  period start from the loss up to the first period of the window after the
-  relock. The specification does not say exactly which period ends the count,
-  so the rule has to be pinned before the model or the RTL changes.
 * ``rx_cfg_traffic``: after a commit that changes W, ``STATUS.RX_CFG_WAIT`` is
   set but ``RX_ACTIVE`` already reads the new set, where the specification
   keeps the old set active until the window is empty.
