@@ -59,10 +59,10 @@ lint-sd:
 
 # ELABORATION CHECKS
 # The HD top is elaborated at 64 engines with the modules it repeats as black boxes, and each of those
-# is checked once on its own at its default parameters, which are the product ones. Flattened whole,
-# the 64-engine top passed 9 GB before the end of opt_expr. A loop through the ports of a black box
-# is not seen by these checks.
-HD_ELAB_BLACKBOXES := msn_hd_engine msn_hd_conflict_record msn_hd_window_plane
+# is checked once on its own at its default parameters, which are the product ones. The top then takes
+# 5 GB and 3 minutes. Flattened whole, it passed 9 GB before the end of opt_expr. A loop through the
+# ports of a black box is not seen by these checks.
+HD_ELAB_BLACKBOXES := msn_hd_engine msn_hd_conflict_record msn_hd_synd_group msn_hd_window_plane
 ELAB_CHECK = hierarchy -check -top $(1); proc; flatten; opt_clean; check -assert; \
   select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
 

@@ -88,10 +88,10 @@ Weaknesses
 ----------
 
 * ``make elab`` elaborates the HD top at 64 engines with the engine, the
-  conflict record and the window flip plane as black boxes, and checks each
-  of them once on its own. A combinational loop through the ports of a black
-  box is not seen. Its first run stopped at a 3.5 GB limit in ``opt_expr``
-  after 84 seconds, so it has not yet completed.
+  conflict record, the syndrome group and the window flip plane as black
+  boxes, and checks each of them once on its own. A combinational loop
+  through the ports of a black box is not seen. The HD part passed in 4
+  minutes with a peak of 5.0 GB.
 * Hierarchical verilation does not help the HD build with Verilator 5.052.
   A parameterized ``hier_block`` is verilated and compiled on its own, but
   the final run ignores its library and compiles every instance again
