@@ -98,7 +98,7 @@ galois and pytest.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the HD build and the SD top, both on the SD encoder and engine |
 | `make test` | model self-tests (pytest), unit testbenches, top-level tests of both builds with the Python checkers, the register header check |
-| `make elab` | Yosys elaboration of the HD top (64 engines, with the engine, conflict record and window flip plane as black boxes checked once each), the SD top (the 16 engines as black boxes) and the SD units, with checks for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys elaboration of the HD top (64 engines, with the engine, conflict record, syndrome group and window flip plane as black boxes checked once each; 4 minutes, 5.0 GB), the SD top (the 16 engines as black boxes) and the SD units, with checks for latches, loops, undriven and multiply driven nets |
 | `make test-sd`, `make lint-sd`, `make elab-sd` | the SD decoder testbench and SD top-level tests, the Verilator lint and the Yosys elaboration of the SD top, each also part of `make test`, `make lint` or `make elab` |
 | `make longrun` | 50,000 looped-back frames at m = 256 with the default tolerance, failing on any loss of frame (outside CI) |
 | `make mutants` | the planted-fault table `dv/mutants/mutants.tsv` against its tests |
