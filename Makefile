@@ -13,8 +13,10 @@ LINT_UNITS :=
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS)
 
 # Loops of more than 16 iterations stay loops in the C++ of the HD top-level testbench. Unrolled, the
-# loops over the 64 engines doubled the C++ and raised the front-end memory by half.
-HD_SIM_OPTS := --unroll-count 16
+# loops over the 64 engines doubled the C++ and raised the front-end memory by half. The C++ is
+# compiled at -O1, which takes about a third longer than -O0 per file, where -Os takes five times
+# as long.
+HD_SIM_OPTS := --unroll-count 16 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 
 SD_F := rtl/msn_fec_sd.f
 SD_TOP := msn_fec_sd
@@ -177,7 +179,7 @@ $(BUILD)/top/Vtb_msn_fec_hd: $(TB_SOURCES)
 SD_TB_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh) $(SD_F) dv/tb/tb_sd.f
 
 top-sd: $(BUILD)/top_sd/Vtb_msn_fec_sd
-	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top_sd --jobs $(JOBS) dv/tests/tests_sd.txt
+	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top_sd --jobs $(SIM_JOBS) dv/tests/tests_sd.txt
 
 $(BUILD)/top_sd/Vtb_msn_fec_sd: $(SD_TB_SOURCES) $(SD_SIM_VLT)
 	mkdir -p $(BUILD)/top_sd
