@@ -31,7 +31,7 @@ SD_ONLY_TESTS := tb_msn_sd_decoder
 SD_DECODER_SEEDS := 1 2 3
 UNIT_TESTS := $(filter-out $(SD_UNIT_TESTS) $(SD_ONLY_TESTS),$(basename $(notdir $(wildcard dv/tb/unit/tb_*.sv))))
 
-.PHONY: all lint elab test unit top test-dec-full lint-sd elab-sd test-sd top-sd regs-header longrun model mutants mutants-draw synth pnr clean formal
+.PHONY: conflict-rules all lint elab test unit top test-dec-full lint-sd elab-sd test-sd top-sd regs-header longrun model mutants mutants-draw synth pnr clean formal
 
 all: lint test elab
 
@@ -185,6 +185,19 @@ $(BUILD)/top_sd/Vtb_msn_fec_sd: $(SD_TB_SOURCES) $(SD_SIM_VLT)
 	mkdir -p $(BUILD)/top_sd
 	$(VERILATOR_SIM) $(VERILATOR_SD_HIER) -f $(SD_F) -f dv/tb/tb_sd.f --top-module tb_msn_fec_sd \
 	  -Mdir $(BUILD)/top_sd > $(BUILD)/top_sd/build.log
+
+# CONFLICT RULES (outside CI)
+# Both conflict rules of the HD decoder model on the same generated frames, 1,000 frames per setting.
+CONFLICT_SETTINGS := "256 4 7 2 1.0e-2" "256 4 7 2 1.1e-2" "512 2 7 2 2.0e-3" "512 2 7 2 2.3e-3" "256 4 5 3 6e-3"
+
+conflict-rules:
+	mkdir -p $(BUILD)/conflict_rules
+	for setting in $(CONFLICT_SETTINGS); do \
+	  set -- $$setting; \
+	  $(PYTHON) dv/model/compare_conflict_rules.py --m $$1 --t $$2 --window $$3 --passes $$4 --ber $$5 \
+	    --frames 100 --seeds 1,2,3,4,5,6,7,8,9,10 > $(BUILD)/conflict_rules/m$$1_t$$2_w$$3_p$$4_$$5.json || exit 1; \
+	  grep '"seed": "all"' $(BUILD)/conflict_rules/m$$1_t$$2_w$$3_p$$4_$$5.json; \
+	done
 
 # REGISTER HEADER
 regs-header:

@@ -1160,6 +1160,49 @@ at least one position for it. A decode that commits only part of its
 positions, or none of them because all were overtaken, is not a drop. A
 decode that fails or finds no position commits nothing and is never counted.
 
+We adopted this rule over the earlier one, which dropped a decode whole when
+any of its own positions had been recorded, because it never gave more output
+errors in the decoder model. Both rules ran on the same 1,000 frames per
+setting (ten seeds of 100 frames, E = 64) with ``make conflict-rules``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 18 18 18
+
+   * - Setting
+     - BER
+     - Output bit errors, old / new
+     - Uncorrectable blocks, old / new
+     - Decodes dropped, old / new
+   * - m = 256, t = 4, W = 7, 2 passes
+     - 1.0e-2
+     - 3,870 / 3,621
+     - 38 / 34
+     - 32,717 / 10,102
+   * - m = 256, t = 4, W = 7, 2 passes
+     - 1.1e-2
+     - 8,134 / 7,641
+     - 330 / 65
+     - 48,876 / 12,914
+   * - m = 512, t = 2, W = 7, 2 passes
+     - 2.0e-3
+     - 2,382 / 2,366
+     - 32 / 31
+     - 1,150 / 324
+   * - m = 512, t = 2, W = 7, 2 passes
+     - 2.3e-3
+     - 4,754 / 4,688
+     - 124 / 94
+     - 3,296 / 1,412
+   * - m = 256, t = 4, W = 5, 3 passes
+     - 6e-3
+     - 386 / 386
+     - 20 / 20
+     - 200,595 / 52,202
+
+Most of the remaining output errors fall in the first W + 1 blocks after
+lock under both rules.
+
 Configuration limit
 ~~~~~~~~~~~~~~~~~~~
 
