@@ -4,11 +4,17 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults that they could show. A second reading of the plan found five more
-cases (R2 rows), specifying the receive mode change found one more (R3-1),
-a read of the landed HD decoder found the R4 rows, and the DR-1 stress test
-found R5-1. The table keeps each failing case, its severity, the fix now in
-the specification and the test or run that covers it. "Not built yet" names
-the unit that will carry the test.
+cases (R2 rows), and specifying the receive mode change found R3-1. A reading
+of the HD decoder once it was in the receive path found the R4 rows, and the
+DR-1 stress test found R5-1.
+
+The table keeps each failing case, its severity, the fix now in the
+specification and the tests or runs that reach it. Where part of a case is
+reached by no test, the row says that it is not covered. A named test has not
+necessarily passed on the current design, because the HD top-level list has
+not yet run in full on the 64-engine build. The known issues document says
+which tests have run and which fail, and the test plan says which targets run
+outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -27,17 +33,24 @@ the unit that will carry the test.
      - Each decode records the positions committed into its component from
        its read cycle to its commit and is dropped on a match or on more than
        two. L_D is 16.
-     - Not built yet (HD decoder): top-level test at m = 256, W = 5, 3 passes
-       with E = 64; unit test of the drop rule.
+     - ``dec_dr1_256_4`` (m = 256, t = 4, W = 5, three passes, E = 64, line
+       errors at 6e-3, output against the decoder model).
+       ``tb_msn_hd_engine_array`` repeats one component while its first
+       decode is in flight and drops a decode with more than two recordings,
+       in one commit and over two.
    * - DR-2
      - A crossing commit into a component read in the same cycle sets and
        clears one flag together, and one flag cannot guard two decodes of one
        component.
      - serious
      - The record is per decode and includes the read cycle.
-     - Not built yet (HD decoder): directed row/column same-bit test in
-       neighbouring slots and in the same-cycle read case; assertion on the
-       record.
+     - ``dec_dr2_flight`` and ``dec_dr2_same`` (E = 64, directed patterns
+       against the decoder model). ``tb_msn_hd_engine_array`` drives the row
+       and column claim in neighbouring slots in both orders, with the second
+       read in the commit cycle of the first and one cycle later. The record
+       carries assertions ``a_count_grows``, ``a_kept_positions_stay`` and
+       ``a_distinct_in_one_commit``, and the engine array
+       ``a_record_keeps_growing``.
    * - DR-3
      - In the worst mode a flip-plane bank takes a read-modify-write in 48 of
        51 cycles plus output reads, more than one read and one write port
@@ -64,25 +77,34 @@ the unit that will carry the test.
      - W + 1 block slots, output at a fixed offset after ceil(W x T) from the
        block's own frame start, flips addressed by physical slot.
      - ``tb_msn_hd_syndrome_store`` checks the stored-syndrome invariant
-       every cycle under random ingest and commits. The scenario at m = 320,
-       W = 5, 4 passes waits for the scheduler.
+       every cycle under random ingest and commits. ``dec_dr5_320_3``
+       (m = 320, W = 5, four passes, E = 64) runs the invariant checker on the
+       whole window (``+synd_check``). ``tb_msn_hd_scheduler`` checks the
+       output start of every block. ``make formal`` (outside CI) proves the
+       store against a running syndrome sum at GF(2^4), m = 6 and 8.
    * - DR-6
      - SD with two buffers must run six dependent half-iterations in one
        period.
      - serious
      - Three soft buffers, two blocks decoded in alternation, at least 13
        decodes per cycle.
-     - Not built yet (SD decoder): 200 Gb/s test over 20 frames.
+     - ``sd_rate_200g`` (20 frames at 200 Gb/s), ``sd_pace124`` (frames 124
+       cycles apart) and ``sd_dec_*`` (100 frames against the SD receive
+       model). ``tb_msn_sd_decoder`` runs frames 124 cycles apart and at the
+       126.7-cycle pace and checks every block and its fixed latency, on three
+       seeds.
    * - DR-7
      - A mode change from m = 512 to m = 256 leaves about 933 client words
        with nowhere to go.
      - serious
      - Eight drain frames with a countdown, the receiver switches on two
        agreeing countdown headers, tready holds the client.
-     - ``tx_backpressure`` checks the drain on the transmit line with
-       ``check_tx.py``. ``tb_msn_rx_deframer`` checks the receive switch on
-       agreeing countdown headers. A looped mode change at the top level is
-       not built yet.
+     - ``tx_backpressure`` changes m = 512 to m = 256 and checks the drain and
+       the bound on the ``o_tx_tready`` hold. ``tb_msn_rx_deframer`` checks
+       the receive switch on agreeing countdown headers, and ``rx_mode_gap``
+       receives a normal countdown at the top level. The looped mode changes
+       (``irq``, ``rx_cfg_traffic``) change t at one m. A looped change of m
+       is not covered.
    * - DR-8
      - A mode taken from one CRC-protected header fails lock at high error
        rates and causes spurious mode changes.
@@ -91,8 +113,11 @@ the unit that will carry the test.
        correcting code, mode changes only by countdown.
      - Header code: ``test_model.py``, ``check_tx.py`` and
        ``tb_msn_rx_deframer``. Lock time: ``rx_lock_*`` (at most 1.15 frames)
-       and ``tb_msn_rx_aligner``. Header errors: ``rx_case_hdr_err``. The
-       lock test at the highest test error rate waits for the decoder tests.
+       and ``tb_msn_rx_aligner``. Header errors: ``rx_case_hdr_err``. Lock
+       under line errors: every decoder loopback must lock within six frames
+       and 2,000 cycles, at up to 6e-3 in ``make test`` and 1.2e-2 in
+       ``make test-dec-full``, and ``make longrun`` kept lock at 2e-2. The
+       lock time is measured on clean lines only.
    * - DR-9
      - C = min(level, S) exceeds what the egress drains after a line stall.
      - serious
@@ -105,34 +130,47 @@ the unit that will carry the test.
      - serious
      - A pair needs consecutive indices and no loss between; the period timer
        flywheels; W applies only to an empty window.
-     - Not built yet (HD decoder): bit slip with blocks in the window.
+     - ``dec_dr10_slip`` (a 3-bit slip at m = 256 with blocks in the window,
+       output and counters against the decoder model). ``tb_msn_hd_scheduler``
+       checks pair existence and the flywheel across a loss
+       (``m512_w7_loss``, ``m256_w5_loss``) and a W change held until the
+       window is empty (``mode_change``).
    * - DR-11
      - Dropping a whole decode on any crossing hit drops most of a sweep near
        threshold.
      - minor
      - Drop only on a position match.
-     - Not built yet (HD decoder): drop rate reported by the throughput test.
+     - ``tb_msn_hd_engine_array`` reports the drop rate in pass order and in
+       a random slot order. ``check_dec.py`` prints the drop rate of every
+       decoder test, ``rx_rate_*`` included, and compares
+       ``CNT_DECODE_DROP`` with the model.
    * - DR-12
      - A tolerance of 3 errors gives a false loss of frame about every 1.2 s
        at a BER of 2e-2.
      - minor
      - Tolerance register, 6 by default.
      - Register reset value in ``regs_reset``. ``make longrun`` (outside CI)
-       ran 50,000 frames at m = 256 with TOL = 6 at 1e-4, the highest error
-       rate of the test list, and again at 2e-2, with no loss of frame. The
+       ran 50,000 frames at m = 256 with TOL = 6 at 1e-4, the rate of
+       ``rx_loopback_ber``, and again at 2e-2, with no loss of frame. The
        test plan (Long run) gives the figures and what a run of this length
        cannot show.
    * - DR-13
      - Output tied to the next frame start varies by one cycle.
      - minor
      - Output anchored to the block's own frame start.
-     - Not built yet (HD decoder): latency checked on every frame.
+     - ``rx_latency``, ``rx_latency_256_4`` and ``rx_rate_*`` (every mode at
+       E = 64) check the same latency on every frame and ``LATENCY``.
+       ``check_dec.py`` checks the delay from output start to first word for
+       every decoder test on a line without gaps. ``tb_msn_hd_scheduler``
+       checks the output start against the block's line arrival.
    * - DR-14
      - An SD line at full rate delivers frames faster than the decoder.
      - minor
      - Minimum SD frame spacing of 124 cycles, overrun counted and the block
        passed undecoded.
-     - Not built yet (SD decoder): overrun test.
+     - ``sd_overrun`` (three frames at full line rate, ``CNT_SD_OVERRUN`` and
+       the undecoded blocks marked, against the model) and ``sd_pace124``.
+       ``tb_msn_sd_decoder`` has one overrun at a 110-cycle spacing.
    * - R2-1
      - m = 256, t = 4 at a BER of 5e-3: a header with four errors leaves its
        frame without an index, so neither neighbouring pair forms and the
@@ -141,9 +179,13 @@ the unit that will carry the test.
      - While alignment holds, an undecodable header's index, mode and chain
        are predicted and its pairs are kept. A chain breaks only on a decoded
        contradiction that the next header confirms.
-     - Rule in the specification. The deframer predicts the fields
-       (``tb_msn_rx_deframer``, ``rx_case_hdr_err``). Keeping the pairs is
-       not built yet (scheduler).
+     - The deframer predicts the fields (``tb_msn_rx_deframer``,
+       ``rx_case_hdr_err``). ``tb_msn_hd_scheduler`` checks that the frames
+       with a header error (one in eight) keep their pairs, and
+       ``rx_case_hdr_err`` checks five header errors at m = 256, t = 3 against
+       the decoder model. The case itself, a four-error header at m = 256,
+       t = 4 between blocks with line errors, has no directed test and is not
+       covered.
    * - R2-2
      - W = 7, 2 passes changed to W = 5, 3 passes: passes apply at once but W
        waits for an empty window, so three passes run over six pairs and
@@ -151,17 +193,24 @@ the unit that will carry the test.
      - serious
      - A commit that changes W holds its passes too, and both apply together
        once the window is empty.
-     - Rule in the specification. Not built yet (scheduler): directed commit
-       test with ``STATUS.RX_CFG_WAIT``.
+     - ``tb_msn_hd_scheduler`` (scenario ``mode_change``: W = 7 with two
+       passes changed to W = 5 with three at frame 8, held until the mode
+       change at frame 20, ``RX_CFG_WAIT`` checked every cycle).
+       ``rx_cfg_traffic`` commits a W change under traffic and checks the
+       output against the decoder model. It fails, because ``RX_ACTIVE``
+       reads the new W during the wait (known issues, Failing tests).
    * - R2-3
      - The first block of a chain never gets row decoding, because its
        all-zero predecessor is never received.
      - serious
      - A chain-start block forms a pair with a virtual all-zero predecessor;
        a position found in the zero half fails the decode.
-     - Rule in the specification. The engine input ``i_zero_column`` carries
-       it (``tb_msn_hd_engine``). Not built yet (scheduler): three errors in
-       one column of a chain-start block corrected.
+     - The engine input ``i_zero_column`` carries it (``tb_msn_hd_engine``).
+       ``tb_msn_hd_scheduler`` checks the flag on the pairs of chain-start
+       blocks. ``tb_msn_hd_engine_array`` decodes the rows of every
+       chain-start block of its random chains and fails a decode that lands
+       in the zero half. The directed case of three errors in one column of a
+       chain-start block is not covered.
    * - R2-4
      - After a loss at m = 512, a relock at m = 256 lets new blocks overwrite
        old blocks that have not left the window.
@@ -169,16 +218,20 @@ the unit that will carry the test.
      - After a loss no new block enters until the last pre-loss block has
        left; window and timer restart at the next frame start, skipped frames
        are counted.
-     - Rule in the specification. Not built yet (scheduler): far-end reset
-       into a shorter mode.
+     - ``tb_msn_hd_scheduler`` drops blocks after a loss until the window is
+       empty and counts the skipped frames (``m512_w7_loss``,
+       ``m256_w5_loss``). ``rx_case_loss_block`` and ``dec_dr10_slip`` check
+       a loss with blocks in the window against the decoder model. Every one
+       relocks in the same mode, so a relock into a shorter mode is not
+       covered.
    * - R2-5
      - A second transmit commit during a drain announces one mode in the
        first half of the countdown and another in the second half.
      - serious
      - A commit during a drain stays pending until the first frame of the
        new mode has been sent, shown in ``STATUS.TX_COMMIT_PENDING``.
-     - ``tx_backpressure`` (commit during a drain, checked by
-       ``check_tx.py``) and the frame builder unit test.
+     - ``tx_backpressure`` and ``tx_commit_frame`` (commit during a drain,
+       checked by ``check_tx.py``), and ``tb_msn_frame_builder``.
    * - R3-1
      - A t change at one m with fewer than two drain headers decoded: the
        alignment holds, every new-mode header is a header error and the
@@ -191,8 +244,9 @@ the unit that will carry the test.
        in the window are discarded like drain blocks.
      - ``tb_msn_rx_deframer`` (one drain header left at each drain value, with
        the first new header decoded or lost, none left, one lost, and a
-       far-end restart into another t). Top level: ``rx_mode_lost_countdown``,
-       not written yet.
+       far-end restart into another t). Top level: ``rx_mode_lost_countdown``
+       (switch by one drain header, and by two adjacent headers) and
+       ``rx_mode_t_rise``.
    * - R4-1
      - t rises at one m and W + 1 or more new frames pass without two
        adjacent decoded headers. The new-mode blocks that leave before the

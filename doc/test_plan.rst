@@ -11,11 +11,11 @@ from the design.
 All tests are self-checking, use fixed seeds, run with assertions on and start
 from a random initial state (``+verilator+rand+reset+2``). Every testbench has
 a cycle watchdog that fails the test. ``make test`` runs the model self-tests,
-the unit tests and the top-level tests. Top-level tests build with
-``ENGINES=16``. A test that needs the product's 64 engines carries
-``+engines=64`` and is listed in ``dv/tests/tests64.txt``, which ``make
-test64`` runs on a second build (``build/top64``). The testbench stops such a
-test on a build with another engine count.
+the unit tests and the top-level tests. Every HD top-level test runs on one
+testbench build with the product's 64 engines, from one list. A test that
+relies on the engine count carries ``+engines=64``, and the testbench stops it
+on a build with another count. ``make test-dec-full`` runs the rest of the
+decoder error rates on the same build, outside CI.
 
 Reference model
 ---------------
@@ -196,15 +196,15 @@ by ``check_tx.py``.
        400 Gb/s, and the frames must carry it with ``o_tx_tready`` never low,
        no line underrun and every word delivered without ``o_rx_tuser``
    * - ``rx_cfg_limit_<m>``
-     - at E = 16 no receive configuration is legal, because m = 256 needs
-       5,120 bit periods at W = 5 with one pass against 4,096. The lowest set
-       is rejected before sync and, with the reset set, under traffic:
-       ``RX_CFG_REJECTED``, nothing pending, the active set unchanged over two
-       frames, and no client word lost. The accepting side runs at E = 64
+     - the legal set closest to the limit of m is committed before sync and
+       carries a clean loopback, and the sets one pass and one block above it
+       are rejected under traffic: ``RX_CFG_REJECTED``, nothing pending, the
+       active set unchanged over two frames, and every client word delivered
+       without ``o_rx_tuser``. A set rejected before sync is not tested
    * - ``irq``
-     - every interrupt source that a correct block can raise at E = 16 (all
-       but ``RX_CFG_APPLIED``, the PRBS bits, ``TX_UNDERRUN`` and
-       ``SD_OVERRUN``) is set while masked, drives ``o_irq`` once enabled
+     - every interrupt source that a correct block can raise, except
+       ``RX_CFG_APPLIED`` (``irq_64``), the PRBS bits, ``TX_UNDERRUN`` and
+       ``SD_OVERRUN``, is set while masked, drives ``o_irq`` once enabled
        alone or among the others, survives a clear of the other bits and a
        write without the strobe of its byte, and clears. ``o_irq`` is compared
        with ``IRQ_STATUS`` and ``IRQ_ENABLE`` at every read. LOM comes from
@@ -366,12 +366,12 @@ measurement. The 45 runs take about 750,000 cycles of the 64-engine testbench
 quarter hour that CI leaves for the HD list, and the 15 middle-rate runs take
 a third of that. The split is to be checked once the runs are timed.
 
-Tests at 64 engines
--------------------
+Tests with a legal receive set
+------------------------------
 
-The receive configuration can only change through a legal commit, and at
-E = 16 none is legal. The tests that need one therefore exist only in
-``dv/tests/tests64.txt``:
+The receive configuration can only change through a legal commit, and the
+legal sets depend on the engine count. These tests commit a set that is legal
+at E = 64:
 
 .. list-table::
    :header-rows: 1
@@ -407,10 +407,8 @@ E = 16 none is legal. The tests that need one therefore exist only in
        the testbench follows the rules of the specification on every client
        word, and ``CNT_PRBS_ERR`` must equal its count after each phase
 
-The tests at E = 64 are listed in ``dv/tests/tests64.txt`` and run with
-``make test64``, outside CI, because their testbench build needs more memory
-than the parallel CI build leaves. ``doc/known_issues.rst`` says which have
-run.
+They are listed in ``dv/tests/tests.txt`` with the other HD tests and run in
+``make test``. The known issues document says which have run.
 
 The directed cases are error patterns kept in ``gen_cases.py``. The DR-2
 patterns were found by a seeded search over the model, and the miscorrection
