@@ -1177,12 +1177,12 @@ setting (ten seeds of 100 frames, E = 64) with ``make conflict-rules``:
    * - m = 256, t = 4, W = 7, 2 passes
      - 1.0e-2
      - 3,870 / 3,621
-     - 38 / 34
+     - 41 / 37
      - 32,717 / 10,102
    * - m = 256, t = 4, W = 7, 2 passes
      - 1.1e-2
      - 8,134 / 7,641
-     - 330 / 65
+     - 336 / 71
      - 48,876 / 12,914
    * - m = 512, t = 2, W = 7, 2 passes
      - 2.0e-3
@@ -1201,7 +1201,8 @@ setting (ten seeds of 100 frames, E = 64) with ``make conflict-rules``:
      - 200,595 / 52,202
 
 Most of the remaining output errors fall in the first W + 1 blocks after
-lock under both rules.
+lock under both rules. An uncorrectable block includes one marked for a
+header error.
 
 Configuration limit
 ~~~~~~~~~~~~~~~~~~~
