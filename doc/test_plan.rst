@@ -254,15 +254,35 @@ output.
    * - ``dec_dr2_flight``, ``dec_dr2_same``
      - a decode of one pair and a decode of the crossing pair claim the same
        bit while both are in flight, and in the case where the read falls in
-       the cycle of the other decode's commit; the bit flips once and the
-       later decode is dropped (DR-2, E = 64)
+       the cycle of the other decode's commit; the bit flips once, and the
+       later decode commits only its other positions (DR-2, R5-1, E = 64).
+       ``dec_dr2_flight`` also has a decode whose recorded position is not
+       its own, which is dropped
    * - ``dec_miscorrect``
      - a pair 1 decode miscorrects a bit of the outgoing block; the flip is
        discarded and the decode's other flips commit (E = 64)
    * - ``dec_dr10_slip``
      - bit slip with blocks in the window: blocks before the slip leave at
-       the normal delay and no pair spans the gap (DR-10).
-       ``CNT_LOF_FRAMES`` is not predicted by the model and is only printed.
+       the normal delay and no pair spans the gap (DR-10), with
+       ``CNT_LOF_FRAMES`` against the model
+   * - ``rx_mode_t_rise``
+     - t rises from 2 to 4 at m = 256 with the drain headers and the first
+       new headers corrupted: every new-mode block that leaves before the
+       switch carries ``o_rx_tuser`` and counts in ``CNT_UNCORR`` (R4-1)
+   * - ``rx_mode_split_header``
+     - the first header of a new mode is split over two line words with a
+       long gap between them: the old window ends as specified and no
+       output starts before the header decision (R4-2)
+   * - ``rx_case_loss_block``
+     - a loss declared at a frame: that frame delivers no block and the
+       block before it is delivered whole (R4-3)
+   * - ``rx_cfg_traffic``
+     - receive sets committed while frames flow: a set with the same W
+       takes effect at the next frame start, a W change waits for an empty
+       window with ``STATUS.RX_CFG_WAIT`` set and the old set active
+   * - ``tx_commit_edge``
+     - transmit commits one cycle before, in and one cycle after the cycle
+       of a frame boundary, each against the frame it must reach
    * - ``dec_srst``
      - a burst of line errors at 2e-2 makes blocks uncorrectable, and
        ``RX_SRST`` is written while their words come out; an APB read and a
@@ -472,8 +492,8 @@ Long run
 
 ``make longrun`` runs ``rx_longrun`` outside CI, because it takes several
 minutes. The transmit line is looped back at m = 256, t = 2 with
-binary-symmetric errors at 1e-4, the highest error rate at which a test in the
-list locks (``rx_loopback_ber``), and ``RX_CFG.TOL`` at its reset value of 6.
+binary-symmetric errors at 1e-4 (the rate of ``rx_loopback_ber``) and
+``RX_CFG.TOL`` at its reset value of 6.
 The client is idle and nothing is dumped. Any loss of frame fails the run.
 ``LONGRUN_BER``, ``LONGRUN_MODE`` and ``LONGRUN_FRAMES`` override the
 defaults.
@@ -522,11 +542,8 @@ checker. Each rule is already in the specification.
      - Case
    * - ``rx_hdr_predict``
      - m = 256, t = 4: a header with four errors inside a decoded chain. The
-       block keeps both pairs and is output corrected (R2-1).
-   * - ``rx_cfg_w_change``
-     - W = 7 with two passes changed to W = 5 with three passes: passes wait
-       with W for an empty window, ``STATUS.RX_CFG_WAIT`` is set meanwhile,
-       and no period overruns (R2-2).
+       block keeps both pairs and, having a header error, is output marked
+       uncorrectable (R2-1, R4-1).
    * - ``rx_chain_start_rows``
      - t = 2, three errors in column 5 of a chain-start block at rows 10, 20
        and 30 are corrected by its row components (R2-3).
