@@ -15,8 +15,9 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal --x-assign uniq
 # Loops of more than 16 iterations stay loops in the C++ of the HD top-level testbench. Unrolled, the
 # loops over the 64 engines doubled the C++ and raised the front-end memory by half. The C++ is
 # compiled at -O1, which takes about a third longer than -O0 per file, where -Os takes five times
-# as long.
-HD_SIM_OPTS := --unroll-count 16 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+# as long. The job count goes into -MAKEFLAGS too, because these flags replace the -j that Verilator
+# would otherwise pass to its make.
+HD_SIM_OPTS := --unroll-count 16 -MAKEFLAGS "-j$(JOBS) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 
 SD_F := rtl/msn_fec_sd.f
 SD_TOP := msn_fec_sd
