@@ -10,24 +10,16 @@ does not fail the run.
 Not built or not run yet
 ------------------------
 
-* The SD decoder units have no rows in the mutant table yet. Their tests now
-  run in ``make test``, but their share of the table has not been drawn.
 * The SD top-level tests run on one seed each. The SD build has no long run
   and no test of a receive shadow commit under traffic.
-* Every HD top-level test now builds with 64 engines, and the 16-engine top
-  build is gone. The merged list has not run in full on one 64-engine build.
-  On a build of an earlier state (C++ mostly at ``-O0``), ``regs_reset``,
-  ``irq`` and ``cnt_snapshot`` passed. That build simulates about 37 cycles a
-  second, so the list may not fit the time of ``.ci/run`` at eight jobs. The
-  list has not been timed.
+* Every HD top-level test builds with 64 engines, and the 16-engine top
+  build is gone. In a dry run of ``.ci/run`` on a clean clone the whole list
+  ran on one build at ``-O1``: 103 tests passed and the two listed below
+  failed as known.
 * ``rx_cfg_limit_<m>`` now takes its legal path: the set at the limit is
   applied before sync, and the sets one pass and one block above it are
   rejected under traffic. A set rejected before sync, which the 16-engine
   form checked, is no longer tested.
-* The receive shadow commit under traffic is not tested, a
-  transmit commit in the exact cycle of a frame boundary is not pinned
-  (commits within a few cycles of a boundary are skipped by the test), and the
-  reset tests run in the HD build only.
 * The syndrome store, the window and the SD decoder have no synthesis
   figures at product size, and the full HD top has not been synthesized. One
   group of 64 index units of the store ran out of 8 GB in ABC with the area
@@ -47,12 +39,21 @@ Not built or not run yet
   engines. The unit testbenches build with fully unrolled loops, as before.
 * The 45 decoder runs at the product configuration (``dec_<m>_<t>_<rate>``,
   every HD mode at W = 7 and two passes over 100 frames at three error rates)
-  have not run on the design, because no 64-engine testbench build of this
-  state has finished. Their rates were chosen with the model alone, and the
-  split between ``make test`` (middle rates) and ``make test-dec-full``
-  (lowest and highest rates) rests on an estimate of their run time.
-* ``make coverage`` and ``make formal`` do not exist yet. They join once every
-  unit runs at the top level in both builds.
+  are split between ``make test`` (the 15 middle rates, which pass) and
+  ``make test-dec-full`` (the 30 lowest and highest rates, outside CI, to keep
+  ``.ci/run`` near its hour). All 30 passed once on the build of the dry
+  run.
+* ``make coverage`` does not exist yet. ``make formal`` exists and runs
+  outside CI. It proves by k-induction (depth 6, one task per component index)
+  that the syndromes the store holds equal a running sum of the syndrome
+  contributions of every bit that ingest wrote and commits toggled, at
+  GF(2^4), M_MAX = 8, E = 2 and T_MAX = 2. That this running sum equals the
+  syndrome recomputed from the window data is checked only in the
+  Verilator run of the same harness, because every solver tried stalled at
+  step 3 or 4 on the recomputation. No FIFO has a proof of nothing lost or
+  duplicated.
+* The engine array, the scheduler and the SD decoder units have no rows in
+  the mutant table yet.
 
 Failing tests
 -------------
@@ -108,28 +109,30 @@ Weaknesses
 * The engine array meets 450 MHz before placement with 86 ps of slack, on a
   path from ``i_flush`` with a 30% port budget through a conflict record. The
   top level has to check that budget.
-* A mode change on a gapped line is now switched from the header decision.
-  It can still start an old output (assertion ``a_switch_before_output``)
-  when the header of the first new frame is split over two line words with a
-  long gap between them, because the header decision itself is then late.
-  The scheduler testbench ties the header-decision inputs low, so only the
-  top-level test ``rx_mode_gap`` covers that path.
-* When t rises at one m and W + 1 or more new frames pass without two
-  adjacent decoded headers, the new-mode blocks that leave the window before
-  the switch are read in the old layout. A t = 3 or t = 4 codeword is also a
-  t = 2 codeword, so such a block can leave as a clean old-mode block with
-  wrong words and no ``o_rx_tuser``. The specification allows this outcome.
-  Marking these blocks uncorrectable needs a sticky flag in the deframer's
-  header tracker and has not been done.
+* Every block whose own header was a header error is output as
+  uncorrectable, so a block that decoded correctly is also marked when its
+  header alone failed (about 4 blocks in 10,000 at a BER of 5e-3). This is
+  what keeps a new-mode block read in the old layout after a t rise from
+  leaving unmarked.
+* After a far-end restart into another t whose first header fails to decode,
+  the new block still pairs with the last old block, whose header is good and
+  which is not marked. Its decodes could flip bits of that old block. We
+  judge a clean wrong result very unlikely, but it is not proved.
+* The window holds the output of a period's block 0 until the header of the
+  frame that opened the period is decided (13 cycles after the line word
+  holding header bit 127). On a line with a long gap inside a header this
+  delays that output, so the latency is fixed only on a line without gaps, as
+  the specification states.
 * The SD build takes the BIP pairing from the deframer's chain flag, and the
   HD build from the scheduler. After a loss the SD build compares nothing
   across the loss, as the specification requires, and ``sd_loss`` matches the
   model's ``CNT_BIP_ERR`` there. Across an RX soft reset it is checked by
   ``sd_srst`` and ``sd_burst_srst``.
-* Crossings into a pair entry cleared by a chain restart are dropped at the
-  store for L_D + 2 cycles. No directed test covers it.
-* ``LATENCY`` relies on the egress giving the payload count one cycle after
-  ``o_block_out``.
+* Crossings into a pair entry cleared by a chain restart are dropped for
+  L_D + 2 cycles by ``msn_hd_decoder``. ``tb_msn_hd_syndrome_store`` applies
+  the same drop in its own reference and requires such crossings on every
+  seed, so it tests the store under the drop but not the drop logic itself,
+  which only the top-level tests reach.
 * The stored-syndrome checker stops comparing a neighbour pair when a commit
   marks it as not existing, so a flag cleared in error is caught only by the
   output comparison with the model.
@@ -141,10 +144,13 @@ Weaknesses
   the SD decoder buffers 35% of theirs (640 macros). Neither has been through
   layout.
 * The window store has no read-modify-write forwarding. It relies on the
-  scheduler never touching one flip word twice within two cycles.
+  scheduler never touching one flip word twice within two cycles, which the
+  assertion ``flip_word_spacing_a`` checks on its inputs.
 * The deframer's header decision has no spare cycle before the block starts
-  (guarded by an assertion), and a loss that arrives after that decision
-  still lets the block through.
+  (guarded by an assertion).
+* ``i_flush`` of the engine array comes straight from the ``RX_SRST`` flop of
+  the register block through ports only. Its fan-out at the top level has
+  not been timed.
 * The SD decoder starts a period 24 cycles after the next frame start and
   assumes the deframer has delivered the last beat of the block by then
   (assertion ``a_complete_at_tick``). It held in every SD top-level test, at
@@ -166,10 +172,12 @@ Weaknesses
   looped-back receiver keeps the old framing up to the fifth bad alignment
   word and loses the first frames after the release. The words from the
   relock on are compared in order.
-* The DR-1 stress test (m = 256, W = 5, three passes at 6e-3) drops 46% of
-  its decodes by the conflict rule and still matches the model bit for bit.
-  The rule keeps the output exact, but at that load most repeated decodes
-  are lost.
+* The DR-1 stress test (m = 256, W = 5, three passes at 6e-3) drops 3,805
+  of 30,946 decodes (12%) under the agreeing conflict rule, against 46%
+  under the earlier rule, and matches the model bit for bit. A position
+  recorded twice in one record cannot occur in operation, so that row of the
+  rule is reached only in the engine array testbench, which drives the
+  decision directly.
 * Blocks soon after lock can be uncorrectable at moderate error rates (m =
   512, W = 7, two passes at 1e-3 for t = 3 and 2e-3 for t = 4), in the design
   and in the model alike, so the 64-engine rate tests run at 1e-4 to 5e-4.

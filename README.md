@@ -55,7 +55,8 @@ Working in the HD build:
   through a snapshot.
 - HD decoder in the receive path: the closed-form component decoder engine
   (t up to 4, 10 cycles), the engine array with the per-decode conflict
-  record and the 16-cycle commit bus, the window store with flip planes
+  record (a decode overtaken by agreeing commits commits its other
+  positions) and the 16-cycle commit bus, the window store with flip planes
   banked by index mod 128 and the output band (`doc/hd_window.rst`), the
   syndrome store with its crossing updates, and the scheduler (slot order,
   pair existence, period flywheel at loss, output at a fixed offset from the
@@ -63,6 +64,9 @@ Working in the HD build:
   output, `o_rx_tuser` and the counters match the slot-level reference model
   bit for bit in the decoder tests.
 - Fixed receive latency per mode, reported in `LATENCY`.
+- Blocks whose header failed to decode are delivered marked uncorrectable,
+  and a block's output waits for the header decision of the frame that
+  opened its period.
 - Receive mode recovery when the drain countdown is lost at one m.
 - PRBS31 checker on the receive payload with lock and loss of lock, and a
   test that compiles `sw/msn_fec_regs.h` and compares it with the RTL's
@@ -142,14 +146,14 @@ slot commits in one cycle while the output reads a column tile per cycle
 | Lock time from any offset and rotation | 3 frames | 1.03 frames (m = 512), 1.15 frames (m = 256, t = 4), worst over 4 rotations and 12 offsets | `make test` (`rx_lock_*`) |
 | Loss of frame | after 5 bad alignment words | on the fifth, not the fourth | `make test` (`rx_case_loss5`) |
 | No false loss of frame, `RX_CFG.TOL` = 6, m = 256 | none | 0 losses in 50,000 frames at a BER of 1e-4 and at 2e-2 | `make longrun` |
-| Decode drop rate of the conflict rule (DR-11), engine array unit test | reported | 0 of 7,116 decodes with positions in pass order, 27% in a random slot order that reissues recent slots | `make test` (`tb_msn_hd_engine_array`) |
+| Decode drop rate of the conflict rule (DR-11), engine array unit test, 16 engines, seeds 1 to 5 | reported | 0 to 0.03% in pass order, 1.0% to 6.2% in a random slot order that reissues recent slots (24.8% to 28.3% under the earlier rule) | `make test` (`tb_msn_hd_engine_array`) |
 | HD engine latency | L_D <= 16 cycles issue to commit | engine 10 cycles | `make test` (`tb_msn_hd_engine`) |
-| Receive latency, fixed per mode (W = 7, 16 engines) | <= (W+1) T + 256 cycles | 1,501 cycles at m = 512, t = 2 (limit 1,895) and 422 cycles at m = 256, t = 4 (limit 666), the same for every frame, equal to `LATENCY`; every mode at 64 engines in the latency table below | `make test` (`rx_latency`, `rx_latency_256_4`) |
-| HD decoded output against the model, 100 frames at three error rates | bit for bit | bit for bit, words, `o_rx_tuser` and counters, for m = 256/t = 4, 384/3 and 512/2 at 16 engines (cut periods below m = 512), uncorrectable blocks at the highest rate of each | `make test` (`dec_*`) |
-| Decode drop rate at the top level (DR-11), 16 engines | reported | 0 in most runs, 1 of 23,422 at m = 256 and 6e-3, 132 of 38,784 at m = 256 and 1e-2 | `make test` (`dec_*`) |
+| Receive latency, fixed per mode (W = 7, two passes, 64 engines) | <= (W+1) T + 256 cycles | the same for every frame, equal to `LATENCY`, within the limit in every mode (latency table below) | `make test` (`rx_latency`, `rx_latency_256_4`, `rx_rate_*`) |
+| HD decoded output against the model, 100 frames per mode at 64 engines, W = 7, two passes | bit for bit, three error rates per mode | middle rate of all 15 modes: bit for bit, words, `o_rx_tuser` and every counter. Lowest and highest rates: bit for bit in all 30 runs, no uncorrectable block at the lowest rates and 16 to 103 uncorrectable blocks at the highest | `make test` (`dec_<m>_<t>_<rate>`), `make test-dec-full` |
 | HD rate and latency at 64 engines, all 15 modes, W = 7, two passes | 400 Gb/s, no FIFO overflow, no line stall, fixed latency <= (W+1) T + 256 | 400 Gb/s in every mode, `o_tx_tready` never low, no underrun, words bit for bit with the model, latency per mode in the table below | `make test` (`rx_rate_*`) |
-| Decoder corner cases at 64 engines (DR-1, DR-2 twice, DR-5 with the stored-syndrome checker, miscorrection into the outgoing block) | bit for bit with the model | bit for bit; drop rate 46% at m = 256, W = 5, 3 passes, 6e-3 (DR-1 stress) and 1.9% at m = 320, W = 5, 4 passes, 4e-3 | `make test` (`dec_dr*`, `dec_miscorrect`) |
-| Configuration limit at 64 engines, every m | the set at the limit runs, one step above is rejected | as required, traffic and active set untouched by the rejected commit | `make test` (`rx_cfg_limit_*_64`) |
+| Decoder corner cases at 64 engines (DR-1, DR-2 twice, DR-5 with the stored-syndrome checker, miscorrection into the outgoing block) | bit for bit with the model | bit for bit; DR-1 stress (m = 256, W = 5, 3 passes, 6e-3) drops 3,805 of 30,946 decodes under the agreeing conflict rule, against 46% under the earlier rule | `make test` (`dec_dr*`, `dec_miscorrect`) |
+| Receive findings at 64 engines: t rise at one m with corrupted headers, split new-mode header with a long gap, loss declared at a frame | as the specification, bit for bit with the model | bit for bit; every new-mode block that leaves before the switch carries `o_rx_tuser` | `make test` (`rx_mode_t_rise`, `rx_mode_split_header`, `rx_case_loss_block`) |
+| Configuration limit at 64 engines, every m | the set at the limit runs, one step above is rejected | as required, traffic and active set untouched by the rejected commit | `make test` (`rx_cfg_limit_<m>`) |
 | SD client rate, 20 back-to-back frames at 126.7 cycles | 200 Gb/s, no FIFO overflow, no line stall | 199.7 Gb/s taken, `o_tx_tready` never low, 0 underruns, every word delivered once and in order (longest transit 598 cycles); 200.0 Gb/s over 100 frames in the decoding tests and 199.9 Gb/s with frames 124 cycles apart | `make test` (`sd_rate_200g`, `sd_dec_*`, `sd_pace124`) |
 | SD latency, word holding the first block sample to the first client word | fixed, at most 3 T + 256 = 628 cycles | 426 to 429 cycles, the same for every block with the same first data slot, `LATENCY` read back equal | `make test` (`sd_rate_200g`, `sd_dec_*`, `sd_pace124`, `sd_prbs`) |
 | SD decoder latency, frame start at the decoder to first decoded beat | fixed | 416 cycles for every block at frame spacings of 124 and 126.7 cycles, seeds 1 to 3 | `make test` (`tb_msn_sd_decoder`) |
@@ -159,28 +163,33 @@ slot commits in one cycle while the output reads a column tile per cycle
 | SD loss and relock with blocks in the decoder | loss on the fifth bad word, earlier blocks delivered | loss 630 cycles after a 3-sample slip, relock, `CNT_LOF` = 1, output, BIP-8 errors and counters bit for bit with the model | `make test` (`sd_loss`) |
 | SD resets in mid-traffic (power-on, TX soft, RX soft, RX soft after an uncorrectable burst) | an APB access and a client word in the first cycle after each | an APB setup phase and a client handshake in the first cycle after each reset; after `i_rst_n` relock and every later word in order; after `RX_SRST` output and counters bit for bit with the model, also with two uncorrectable blocks of the burst in the decoder at the reset; after `TX_SRST` one loss of frame, relock and the words from the relock on in order | `make test` (`sd_rst_por`, `sd_tx_srst`, `sd_srst`, `sd_burst_srst`) |
 | SD PRBS31 end to end, 20 frames at 5.0 dB | no error | 1,650 PRBS31 words, the checker locked, 0 errors and no loss of lock, output and counters bit for bit with the model | `make test` (`sd_prbs`) |
-| HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` runs 16 engines; the 64-engine runs are by hand (`tb_msn_hd_window -GENGINES=64`) |
+| HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` runs the window testbench at 16 engines; the 64-engine runs are by hand (`tb_msn_hd_window -GENGINES=64`) |
 | Clock | 450 MHz on ASAP7 | met before placement by every unit with figures in the Synthesis tables (worst slack 86 ps, engine array); window, syndrome store, SD decoder and full top not synthesized | `make synth` |
 
 ### Build cost of the HD top-level testbench
 
-The 64-engine testbench (`make test`, target `build/top/Vtb_msn_fec_hd`) was
-measured on the shared 8-core build machine with other builds running, so the
-times are pessimistic. Verilator time and peak memory are those of its own
-process.
+The 64-engine testbench (`make test`, target `build/top/Vtb_msn_fec_hd`) keeps
+loops of more than 16 iterations as loops (`--unroll-count 16`) and compiles
+its C++ at `-O1`. The first two rows were measured on the shared 8-core
+machine with other builds running, the last in a dry run of `.ci/run` on a
+clean clone.
 
-| Build | Verilator | Generated C++ | C++ compile |
-|---|---|---|---|
-| Loops fully unrolled (before) | 8.5 min, 5.7 GB | 648 MB in 910 files | 50 min on three jobs (earlier run) |
-| Loops over 16 iterations kept (`--unroll-count 16`) | 13.5 min at a load of 15 to 19, 3.9 GB | 330 MB in 329 files | 83 files in 14 min at `-Os`, then the other 246 in 3.8 min at `-O0`, 3.2 GB, eight jobs |
+| Build | Verilator | Generated C++ | C++ compile | Simulation |
+|---|---|---|---|---|
+| Loops fully unrolled, `-Os` (before) | 8.5 min, 5.7 GB | 648 MB in 910 files | 50 min on three jobs (earlier run), 53 min at eight jobs on the loaded machine | `regs_reset` in 5.2 s |
+| `--unroll-count 16`, `-O0` | 13.5 min at a load of 15 to 19, 3.9 GB | 330 MB in 329 files | 3.8 min for 246 files at eight jobs | `regs_reset` in 27 s |
+| `--unroll-count 16`, `-O1` (`.ci/run`) | 11 min beside the SD builds | 330 MB | 10.3 min on one job | `regs_reset` in 3.4 s |
 
-The `-O0` build simulates about 37 cycles a second (`regs_reset`, 1,000
-cycles in 27 s, three runs in parallel on the loaded machine). A fully unrolled
-build at `-Os` ran the same test in 5.2 s, alone, and took 53 minutes to build
-at eight jobs on the loaded machine, with a Verilator peak of 7.0 GB. The 64 engines
-are 146 MB of the C++ and the test sequence about 20 MB in one function.
+The compile of the last row ran on one job because `-MAKEFLAGS` had replaced
+the job count; the Makefile now passes it. Per file, `-O1` compiles about a
+third slower than `-O0` and five times faster than `-Os`. The 64 engines are
+146 MB of the C++ and the test sequence about 20 MB in one function.
 Hierarchical verilation, which would compile the engine once, does not work
-for modules with parameters in Verilator 5.052 (`doc/known_issues.rst`).
+for modules with parameters in Verilator 5.052 (`doc/known_issues.rst`). In
+the dry run the 105 HD top-level tests took 14 minutes at six simulations,
+the longest (`dec_512_2_1e3`, 100 frames) 127 s. The dry run was stopped once
+to finish the serial compile by hand, so its total time is not a clean
+figure.
 
 ### HD latency per mode
 
