@@ -189,7 +189,9 @@ for modules with parameters in Verilator 5.052 (`doc/known_issues.rst`). In
 the dry run the 105 HD top-level tests took 14 minutes at six simulations,
 the longest (`dec_512_2_1e3`, 100 frames) 127 s. The dry run was stopped once
 to finish the serial compile by hand, so its total time is not a clean
-figure.
+figure. The builds took about 22 minutes of it (11 in Verilator, 10 in the
+serial compile), and lint, tests, elaboration and mutants after them took 47
+minutes, with `make test-dec-full` running beside them for 16 of those.
 
 ### HD latency per mode
 
