@@ -57,13 +57,19 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="messina")
+    parser.add_argument("--unit", nargs="*", help="draw from these units only")
+    parser.add_argument("--work", default="build/mutants")
     args = parser.parse_args()
 
     units = {}
     for line in Path(args.units).read_text().splitlines():
         if line.strip() and not line.startswith("#"):
             unit, test, *files = line.split()
-            units[unit] = (test, files)
+            if not args.unit or unit in args.unit:
+                units[unit] = (test, files)
+    missing = set(args.unit or []) - set(units)
+    if missing:
+        parser.error(f"not in {args.units}: {' '.join(sorted(missing))}")
 
     table = Path(args.table)
     taken = set()
@@ -95,10 +101,10 @@ def main():
     for kind in ("control", "data"):
         want = args.count // 2 if kind == "control" else args.count - args.count // 2
         source = b"".join(args.seed.encode() + b"\n" for _ in range(100000))
-        pool_file = Path("build/mutants/pool.txt")
+        pool_file = Path(args.work) / "pool.txt"
         pool_file.parent.mkdir(parents=True, exist_ok=True)
         pool_file.write_text("\n".join(pools[kind]) + "\n")
-        seed_file = Path("build/mutants/seed.bin")
+        seed_file = Path(args.work) / "seed.bin"
         seed_file.write_bytes(source)
         drawn = subprocess.run(["shuf", "-n", str(want), f"--random-source={seed_file}", str(pool_file)],
                                capture_output=True, text=True, check=True).stdout.split()
