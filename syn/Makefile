@@ -6,7 +6,7 @@ PROJECT_ROOT := $(abspath ..)
 UNITS ?= msn_regs msn_perf_mon msn_tx_ingress msn_frame_builder msn_hd_encoder msn_tx_gearbox \
   msn_rx_aligner msn_rx_deframer msn_rx_egress msn_hd_engine msn_hd_scheduler
 HD_UNITS := msn_hd_syndrome_store msn_hd_engine_array msn_hd_window
-SD_UNITS := msn_sd_engine msn_sd_decoder
+SD_UNITS := msn_sd_encoder msn_sd_engine msn_sd_decoder
 BLOCKS ?= msn_regs msn_perf_mon msn_tx_gearbox msn_rx_aligner msn_hd_engine
 
 # BLACK BOXES
@@ -17,12 +17,16 @@ BLACKBOXES_msn_hd_engine_array := msn_hd_engine msn_hd_conflict_record
 BLACKBOXES_msn_hd_syndrome_store := msn_hd_synd_group
 BLACKBOXES_msn_hd_window := msn_hd_window_plane msn_hd_window_band msn_hd_window_out
 BLACKBOXES_msn_sd_decoder := msn_sd_engine msn_sd_dec_buffers msn_sd_dec_output
+# The SD engine is about 483,000 generic cells, so each of its stages is a black box.
+BLACKBOXES_msn_sd_engine := msn_sd_eng_select msn_sd_eng_syndrome msn_sd_eng_algebra msn_sd_eng_metric \
+  msn_sd_eng_extrinsic
 # A black box with many instances is timed in its parent as the OpenSTA timing model of its own
 # netlist, because linking every instance netlist takes more memory than a synthesis slot has.
 # The model keeps the delay from each port to the registers and the combinational arcs.
 MODELS_msn_hd_engine_array := msn_hd_engine
 MODELS_msn_hd_syndrome_store := msn_hd_synd_group
 MODELS_msn_sd_decoder := msn_sd_engine
+MODELS_msn_sd_engine := msn_sd_eng_algebra
 ALL_MODELS := $(foreach unit,$(HD_UNITS) $(SD_UNITS),$(MODELS_$(unit)))
 PARAMS_msn_hd_engine := TAG_W 4
 # SAT-based resource sharing ran for over ten minutes on the array shell without finishing,
@@ -35,10 +39,9 @@ $(foreach unit,$(HD_UNITS) $(SD_UNITS) msn_hd_synd_group msn_hd_window_plane msn
   msn_hd_window_out msn_sd_dec_buffers msn_sd_dec_output,$(eval FLOW_ARGS_$(unit) := $(FLAT_ARGS)))
 # The register block has over 1,300 ports, more than the pin slots of a die at 50% use.
 PNR_ARGS_msn_regs := CORE_UTILIZATION=30
-FILE_LIST_msn_sd_engine := rtl/msn_fec_sd.f
-FILE_LIST_msn_sd_decoder := rtl/msn_fec_sd.f
-FILE_LIST_msn_sd_dec_buffers := rtl/msn_fec_sd.f
-FILE_LIST_msn_sd_dec_output := rtl/msn_fec_sd.f
+$(foreach unit,$(SD_UNITS) $(BLACKBOXES_msn_sd_decoder) $(BLACKBOXES_msn_sd_engine), \
+  $(eval FILE_LIST_$(unit) := rtl/msn_fec_sd.f))
+$(foreach unit,$(BLACKBOXES_msn_sd_engine),$(eval FLOW_ARGS_$(unit) := $(FLAT_ARGS)))
 ALL_UNITS := $(sort $(UNITS) $(HD_UNITS) $(SD_UNITS) \
   $(foreach unit,$(HD_UNITS) $(SD_UNITS),$(BLACKBOXES_$(unit))))
 
