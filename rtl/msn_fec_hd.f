@@ -53,6 +53,7 @@ rtl/msn_hd_synd_array.sv
 rtl/msn_hd_synd_ingest.sv
 rtl/msn_hd_synd_commit.sv
 rtl/msn_hd_syndrome_store.sv
+rtl/msn_hd_window_bank.sv
 rtl/msn_hd_window_plane.sv
 rtl/msn_hd_window_data.sv
 rtl/msn_hd_window_band.sv

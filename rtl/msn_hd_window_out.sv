@@ -132,14 +132,28 @@ module msn_hd_window_out
   assign o_data_rd_rows = rows_r;
 
   // FLIP ROWS
-  logic [BANKS-1:0][M_MAX-1:0] flip_rows;
+  // The rows of a beat are taken from the two aligned groups of BANKS band rows that hold them.
+  // Selecting the groups first needs far fewer multiplexers than a separate select among all
+  // band rows for every row of the beat.
+  localparam int BAND_GROUPS = 2 * TILE_W / BANKS;
+  localparam int GROUP_IDX_W = $clog2(BAND_GROUPS);
+  localparam int ROW_IDX_W = $clog2(BANKS);
+
+  logic [BAND_GROUPS-1:0][BANKS-1:0][M_MAX-1:0] band_groups;
+  logic [GROUP_IDX_W-1:0]                       group_first;
+  logic [GROUP_IDX_W-1:0]                       group_next;
+  logic [    2*BANKS-1:0][M_MAX-1:0]            window_rows;
+  logic [      BANKS-1:0][M_MAX-1:0]            flip_rows;
+
+  assign band_groups = i_band;
+  assign group_first = row_r[ROW_IDX_W+:GROUP_IDX_W];
+  assign group_next  = group_first + 1'b1;
+  assign window_rows = {band_groups[group_next], band_groups[group_first]};
 
   always_comb begin
     for (int k = 0; k < BANKS; k++) begin
-      logic [6:0] row;
-      row = row_r[6:0] + 7'(k);
       if (COUNT_W'(k) < rows_r) begin
-        flip_rows[k] = i_band[row[6]][row[5:0]];
+        flip_rows[k] = window_rows[(ROW_IDX_W+1)'(row_r[ROW_IDX_W-1:0])+(ROW_IDX_W+1)'(k)];
       end else begin
         flip_rows[k] = '0;
       end

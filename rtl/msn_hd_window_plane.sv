@@ -1,4 +1,4 @@
-// Flip plane banks with read-modify-write commits, fill reads and per-word valid bits.
+// Flip plane of LINES x TILES banks with shared commit addresses and fill reads.
 module msn_hd_window_plane #(
     parameter  int LINES       = 128,
     parameter  int TILES       = 8,
@@ -55,79 +55,49 @@ module msn_hd_window_plane #(
     for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
       localparam int G = line / GROUP_LINES;
 
-      logic              fill_rd;
-      logic              commit_rd;
-      logic              rd_en;
-      logic              wr_en;
-      logic [ADDR_W-1:0] rd_addr;
-      logic [TILE_W-1:0] ram_rd_data;
-      logic [TILE_W-1:0] wr_data;
-      logic [ DEPTH-1:0] valid_r;
-      logic [ DEPTH-1:0] valid_nxt;
-      logic              read_r;
-      logic              commit_r;
-      logic              commit_rr;
-      logic              word_valid_r;
-      logic [TILE_W-1:0] rd_data_r;
+      logic fill_rd;
 
-      assign commit_rd = i_commit_rd_en[line][tile];
       assign fill_rd = i_fill_rd_en[G] && i_fill_tile_en[tile];
-      assign rd_en = i_rst_n && (commit_rd || fill_rd);
-      assign wr_en = i_rst_n && commit_rr;
-      assign rd_addr = commit_rd ? i_commit_addr : i_fill_addr[G];
-      assign wr_data = rd_data_r ^ i_commit_mask[line][tile];
 
-      msn_ram_1r1w #(
-          .DEPTH(DEPTH),
-          .WIDTH(TILE_W)
-      ) u_ram (
-          .i_clk    (i_clk),
-          .i_wr_en  (wr_en),
-          .i_wr_addr(commit_addr_rr),
-          .i_wr_data(wr_data),
-          .i_rd_en  (rd_en),
-          .i_rd_addr(rd_addr),
-          .o_rd_data(ram_rd_data)
+      msn_hd_window_bank #(
+          .TILE_W(TILE_W),
+          .DEPTH (DEPTH)
+      ) u_bank (
+          .i_clk           (i_clk),
+          .i_rst_n         (i_rst_n),
+          .i_commit_rd     (i_commit_rd_en[line][tile]),
+          .i_commit_addr   (i_commit_addr),
+          .i_commit_wr_addr(commit_addr_rr),
+          .i_commit_mask   (i_commit_mask[line][tile]),
+          .i_fill_rd       (fill_rd),
+          .i_fill_addr     (i_fill_addr[G]),
+          .i_clear         (slot_hit),
+          .o_rd_data       (o_rd_data[line][tile])
       );
 
-      // VALID BITS
-      // A fill read is the last use of a word for its block, so it clears the valid bit.
-      always_comb begin
-        valid_nxt = valid_r & ~slot_hit;
-        if (fill_rd) begin
-          valid_nxt[rd_addr] = 1'b0;
-        end
-        if (commit_rr) begin
-          valid_nxt[commit_addr_rr] = 1'b1;
-        end
-      end
+      // CHECK TERMS
+      // The commit stages of the bank are repeated here for the hazard check.
+`ifndef SYNTHESIS
+      logic              commit_rd;
+      logic              rd_en;
+      logic [ADDR_W-1:0] rd_addr;
+      logic              commit_r;
+      logic              commit_rr;
+
+      assign commit_rd = i_commit_rd_en[line][tile];
+      assign rd_en = i_rst_n && (commit_rd || fill_rd);
+      assign rd_addr = commit_rd ? i_commit_addr : i_fill_addr[G];
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
-          valid_r <= '0;
-          read_r <= 1'b0;
-          commit_r <= 1'b0;
+          commit_r  <= 1'b0;
           commit_rr <= 1'b0;
         end else begin
-          valid_r <= valid_nxt;
-          read_r <= rd_en;
-          commit_r <= commit_rd;
+          commit_r  <= commit_rd;
           commit_rr <= commit_r;
         end
       end
 
-      // READ PIPELINE
-      always_ff @(posedge i_clk) begin
-        word_valid_r <= valid_r[rd_addr];
-        if (read_r) begin
-          rd_data_r <= word_valid_r ? ram_rd_data : '0;
-        end
-      end
-
-      assign o_rd_data[line][tile] = rd_data_r;
-
-      // CHECK TERMS
-`ifndef SYNTHESIS
       assign both_reads[line*TILES+tile] = commit_rd && fill_rd;
       assign pending_write[line*TILES+tile] = rd_en && ((commit_r && commit_addr_r == rd_addr) ||
                                                         (commit_rr && commit_addr_rr == rd_addr));
