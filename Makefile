@@ -10,7 +10,9 @@ HD_TOP := msn_fec_hd
 # Units built ahead of their integration, linted on their own
 LINT_UNITS :=
 
-VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS)
+# A parameter check that fires stops the build, where -Wno-fatal would leave it a warning
+VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR --x-assign unique \
+  --x-initial unique -j $(JOBS)
 
 # Loops of more than 16 iterations stay loops in the C++ of the HD top-level testbench. Unrolled, the
 # loops over the 64 engines doubled the C++ and raised the front-end memory by half. The C++ is
