@@ -84,13 +84,18 @@ def main():
     for unit, (test, files) in units.items():
         for name in files:
             checks = False
-            for number, text in enumerate(Path(name).read_text().splitlines(), 1):
+            lines = Path(name).read_text().splitlines()
+            for number, text in enumerate(lines, 1):
                 # Assertions and elaboration checks are not design logic
                 if text.strip().startswith("`ifndef SYNTHESIS"):
                     checks = True
                 elif checks and text.strip().startswith("`endif"):
                     checks = False
                 if checks or ASSERTION_WORDS.search(text):
+                    continue
+                # Parameter checks are not design logic either
+                following = next((line.strip() for line in lines[number:] if line.strip()), "")
+                if following.startswith(("$error", "$fatal", "$warning", "$info")):
                     continue
                 if (name, str(number)) in taken or not candidate(text):
                     continue
