@@ -56,6 +56,7 @@ rtl/msn_hd_syndrome_store.sv
 rtl/msn_hd_window_bank.sv
 rtl/msn_hd_window_plane.sv
 rtl/msn_hd_window_data.sv
+rtl/msn_hd_window_band_row.sv
 rtl/msn_hd_window_band.sv
 rtl/msn_hd_window_out.sv
 rtl/msn_hd_window.sv

@@ -208,16 +208,11 @@ module msn_hd_window_band
   assign o_ready = ready_r;
   assign o_band_index = band_index_r;
 
-  // BAND CONTRIBUTIONS
-  // Column chunk q of the band comes from half q mod 2 at group q / 2. Band row y is line y of
-  // the half that holds the band's rows.
-  logic [      LINES-1:0][TILE_W-1:0] col_tile;
+  // BAND ROWS
+  // Band row y is line y of the half that holds the band's rows.
   logic [FILL_GROUPS-1:0][GROUPS-1:0] col_hit;
-  logic [     TILE_W-1:0][ M_MAX-1:0] col_rows;
-  logic [     TILE_W-1:0][ M_MAX-1:0] row_rows;
 
   always_comb begin
-    for (int l = 0; l < LINES; l++) col_tile[l] = i_col_rd[l][land_band_rr];
     for (int g = 0; g < FILL_GROUPS; g++) begin
       for (int a = 0; a < GROUPS; a++) begin
         col_hit[g][a] = col_land_rr[g] && (col_chunk_rr[g] == GROUP_W'(a));
@@ -226,47 +221,40 @@ module msn_hd_window_band
   end
 
   for (genvar y = 0; y < TILE_W; y++) begin : g_band_row
-    logic [      1:0][HALF_LINES-1:0] col_bits;
-    logic [M_MAX-1:0]                 col_row;
-    logic [M_MAX-1:0]                 row_row;
+    logic [LINES-1:0][TILES-1:0] col_bits;
+    logic [      1:0]            row_land;
+    logic [      1:0][M_MAX-1:0] row_rd;
+    logic [      1:0][M_MAX-1:0] band;
 
     always_comb begin
-      for (int l = 0; l < LINES; l++) col_bits[l/HALF_LINES][l%HALF_LINES] = col_tile[l][y];
-    end
-
-    always_comb begin
-      for (int q = 0; q < TILES; q++) begin
-        for (int k = 0; k < HALF_GROUPS; k++) begin
-          col_row[q*TILE_W+k*E+:E] = col_bits[q%2][k*E+:E] & {E{col_hit[(q%2)*HALF_GROUPS+k][q/2]}};
-        end
+      for (int l = 0; l < LINES; l++) begin
+        for (int t = 0; t < TILES; t++) col_bits[l][t] = i_col_rd[l][t][y];
       end
-      row_row = '0;
       for (int h = 0; h < 2; h++) begin
-        row_row ^= i_row_rd[h*HALF_LINES+y] & {M_MAX{row_land_rr[(h*HALF_LINES+y)/E]}};
+        row_land[h] = row_land_rr[(h*HALF_LINES+y)/E];
+        row_rd[h]   = i_row_rd[h*HALF_LINES+y];
       end
     end
 
-    assign col_rows[y] = col_row;
-    assign row_rows[y] = row_row;
-  end
+    msn_hd_window_band_row #(
+        .M_MAX(M_MAX),
+        .E    (E)
+    ) u_row (
+        .i_clk      (i_clk),
+        .i_clear    (clear),
+        .i_land_buf (land_buf_rr),
+        .i_land_band(land_band_rr),
+        .i_col_hit  (col_hit),
+        .i_row_land (row_land),
+        .i_col_bits (col_bits),
+        .i_row_rd   (row_rd),
+        .o_band     (band)
+    );
 
-  // BAND BUFFERS
-  // Data, not control: a buffer is cleared at block start and at release, before it is filled.
-  logic [1:0][TILE_W-1:0][M_MAX-1:0] band_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int b = 0; b < 2; b++) begin
-      for (int y = 0; y < TILE_W; y++) begin
-        if (clear[b]) begin
-          band_r[b][y] <= '0;
-        end else if (land_buf_rr == 1'(b)) begin
-          band_r[b][y] <= band_r[b][y] ^ col_rows[y] ^ row_rows[y];
-        end
-      end
+    for (genvar b = 0; b < 2; b++) begin : g_buf
+      assign o_band[b][y] = band[b];
     end
   end
-
-  assign o_band = band_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
