@@ -10,8 +10,15 @@ does not fail the run.
 Not built or not run yet
 ------------------------
 
-* The SD top-level tests run on one seed each. The SD build has no long run
-  and no test of a receive shadow commit under traffic.
+* The SD top-level tests run on one seed each, and the SD build has no long
+  run. Receive commits under traffic are tested in ``sd_rx_cfg_traffic``
+  through ``TOL``, the only receive field besides ``PRBS_CHK_EN`` that has an
+  effect in the SD build. A change of ``PRBS_CHK_EN`` under traffic is not
+  tested.
+* The SD receive model does not predict ``CNT_LOF_FRAMES`` after a loss of
+  frame, so ``sd_loss``, ``sd_tx_srst``, ``sd_tx_commit_frame`` and
+  ``sd_rx_cfg_traffic`` leave it unchecked. The counter wrap at 2^64 is tested
+  only in ``tb_msn_perf_mon``.
 * Every HD top-level test builds with 64 engines, and the 16-engine top
   build is gone. In a dry run of ``.ci/run`` on a clean clone the whole list
   ran on one build at ``-O1``: 103 tests passed and the two listed below
@@ -68,6 +75,22 @@ These ran once on the 64-engine build and fail. They are named in
   which ``CNT_TX_FRAMES`` counts a frame does not reach that frame. The
   specification does not tie the transmit frame boundary to a cycle seen at
   the ports, so the test takes the counter's cycle as the boundary.
+
+These fail on the SD build:
+
+* ``sd_rx_cfg_traffic``: a ``TOL`` set committed in the middle of frame
+  f - 1 is applied in frame f (``RX_CFG_APPLIED`` is set before frame f + 1
+  starts), but the alignment word of frame f is still judged with the old
+  tolerance. With ``TOL`` rising from 2 to 6 at frame f, four bad words before
+  f and four errors at f then declare a loss. The specification names the
+  frame start as the receive boundary but does not say which alignment word a
+  new ``TOL`` judges first, and the test takes the word of frame f.
+* ``sd_tx_commit_edge``: with a commit pending, a ``TX_OH_USER`` write whose
+  access phase is in cycle F - 2 does not reach frame n, although a commit in
+  that cycle does. The specification applies the set in the boundary cycle
+  F - 1 and leaves out only a shadow write in that cycle. Commits in cycles
+  F - 3 to F, a shadow write in F - 1 and a second commit in F - 1 behave as
+  specified.
 
 Mutants
 -------

@@ -445,6 +445,15 @@ receive line, and ``check_sd.py`` runs the SD receive model
 (``msn_sd_rx_model.py``) on the dumped soft line and compares words,
 ``o_rx_tuser`` and the counters.
 
+Every counter of the specification is compared at the end of a checked run.
+The receive counters come from the model. ``CNT_PRBS_ERR`` comes from a PRBS31
+checker model run over the model's client words when the checker was enabled
+before the dump began. ``CNT_TX_WORDS`` and ``CNT_TX_UNDERRUN`` must equal the
+words the client model handed over and the underrun cycles the line model saw,
+and ``CNT_TX_FRAMES`` must be at least the number of frame heads seen on the
+transmit line, because frames that the builder has started may not have
+reached the line yet. ``CNT_LOF_FRAMES`` is not predicted after a loss.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 75
@@ -486,6 +495,67 @@ receive line, and ``check_sd.py`` runs the SD receive model
    * - ``sd_prbs``
      - PRBS31 from the frame builder to the checker over the soft channel at
        5.0 dB, lock, no error and no loss of lock
+   * - ``sd_prbs_err``
+     - PRBS31 end to end over a noiseless line. Six consecutive blocks each
+       get a weight-36 product codeword added on the line, which the decoder
+       takes as a valid block, so exactly 216 payload bits reach the checker in
+       error. ``CNT_PRBS_ERR`` must equal 216 and a reference checker in the
+       testbench, ``PRBS_ERROR`` is set and the lock holds. Four blocks with a
+       fifth of their samples inverted then give 64 errored words in a row,
+       ``PRBS_LOSS`` is set and the checker locks again. The model checks the
+       words, the counters and the PRBS31 count of the whole run
+   * - ``sd_irq``, ``sd_irq_line``
+     - every interrupt source of the SD build is set while masked, drives
+       ``o_irq`` once enabled alone or among the others, survives a clear of
+       the other bits and a write without its byte strobe, and clears.
+       ``o_irq`` is compared with ``IRQ_STATUS`` and ``IRQ_ENABLE`` at every
+       read. ``sd_irq`` raises the four commit bits, ``HDR_ERROR`` (four
+       header bit errors), ``UNCORRECTABLE`` (a 4 x 4 square of errors) and
+       ``PRBS_ERROR`` (a product codeword) under the model, and clears
+       ``HDR_ERROR`` in the cycle hardware sets it, one cycle before and one
+       after, as seen on ``o_irq``. ``sd_irq_line`` raises ``SYNC`` (RX soft
+       reset), ``LOF`` (a noise burst), ``LOM`` (one frame deleted),
+       ``SD_OVERRUN`` (three frames at full line rate) and ``PRBS_LOSS``.
+       ``TX_UNDERRUN`` and ``RX_MODE_CHANGE``, which a correct SD block cannot
+       raise, must stay clear at every read
+   * - ``sd_cnt_snapshot``
+     - 12 snapshots under traffic at 4.35 dB: both halves of every counter read
+       the same twice, no counter goes down, and ``CNT_TX_WORDS`` and
+       ``CNT_TX_FRAMES`` move. Then single client words meet snapshots that
+       complete from 2 cycles before to 12 cycles after the edge that takes the
+       word: the snapshot steps once, and a later snapshot always holds the
+       word. The model checks the counters at the end. The wrap at 2^64 is
+       left to ``tb_msn_perf_mon``
+   * - ``sd_tx_commit_frame``
+     - 12 commits of ``TX_OH_USER`` under traffic, each between two snapshots
+       of ``CNT_TX_FRAMES``: frame N (the count) carries the new value and
+       frame N - 1 the old one. Two commits before one boundary apply the
+       shadow once, a shadow write after the commit reaches the frame, and an
+       HD mode written while the commit is pending is rejected at the
+       boundary. ``TX_SRST`` written right after a commit applies it at once,
+       commits in the hold apply in the cycle after their write, and the first
+       frames after the release carry the committed value. Every transmit
+       frame has the SD mode and drain 0, because the SD transmitter never
+       drains, so a commit during a drain cannot arise in this build
+   * - ``sd_tx_commit_edge``
+     - on a line at full rate, where five frames take 513 cycles, the cycle F
+       in which ``CNT_TX_FRAMES`` counts a frame is found by snapshots. Commits
+       completing at F - 3 and F - 2 reach that frame, and at F - 1 (the
+       boundary cycle) and F the next one. A shadow write at F - 2 reaches the
+       frame and one at F - 1 stays in the shadow, and a second commit at F - 1
+       stays pending for the next frame
+   * - ``sd_rx_cfg_traffic``
+     - a receive commit followed at once by ``RX_SRST`` applies in the cycle
+       after the ``CTRL`` write, and a commit in the hold in the cycle after its
+       own write. After the release, W of 4 and 9 and a passes value of 0 are
+       rejected under traffic. ``TOL`` changes committed in the middle of frame
+       f - 1 must judge the alignment word of frame f and not that of f - 1:
+       four errors in frames f - 1 to f + 3 keep sync when ``TOL`` drops from 6
+       to 2 at f, errors in f - 4 to f keep it when it rises back at f, and
+       errors in f to f + 4 lose it at the fifth. A shadow write after the
+       commit reaches the boundary, and a shadow out of range by then is
+       rejected there. The model follows the same tolerances and checks every
+       word and counter after the release
 
 Long run
 --------

@@ -198,6 +198,41 @@ def compare_counters(expected: dict, end: dict, seed, unpredicted=(), lines=None
     return problems
 
 
+def check_tx_counters(end: dict, seed, lines: list) -> list:
+    """Transmit counters since i_rst_n against the words the client model handed over, the
+    underrun cycles the line model saw and the frame heads seen on the transmit line. A frame
+    counts once the frame builder starts it, so frames that have not reached the line yet can
+    add to the count."""
+    problems = []
+    cycle = end.get("snapshot_cycle", "-")
+    for name, exact in (("words", True), ("underruns", True), ("frames", False)):
+        counter, seen = end.get(f"tx_counter_{name}"), end.get(f"tx_seen_{name}")
+        if counter is None or seen is None:
+            problems.append(mismatch(seed, "-", cycle, f"transmit {name} counted and seen",
+                                     "no value in the dump"))
+            continue
+        counter, seen = int(counter), int(seen)
+        if counter != seen if exact else counter < seen:
+            problems.append(mismatch(seed, "-", cycle,
+                                     f"CNT_TX_{name.upper()} {'=' if exact else '>='} {seen}",
+                                     counter))
+        lines.append(f"transmit {name}: counter {counter}, seen {seen}")
+    return problems
+
+
+def expected_prbs(frames, end: dict, lines: list) -> int | None:
+    """CNT_PRBS_ERR from the model's client words when the checker took every word of the dump,
+    0 when it was off, None when it was enabled in mid-run."""
+    rx_active = int(end["rx_active"])
+    if not (rx_active >> 8) & 1:
+        return 0
+    if end.get("prbs_from_start") != "1":
+        return None
+    errors, losses = rm.prbs_check(rm.expected_words(frames)[0])
+    lines.append(f"PRBS31 checker model: {errors} bit errors, {losses} losses of lock")
+    return errors
+
+
 def evaluate(res: rm.SdRxResult, got, end: dict, args, seed) -> tuple[list, list]:
     got_cycles, got_words, got_users = got
     lines = []
@@ -243,8 +278,10 @@ def evaluate(res: rm.SdRxResult, got, end: dict, args, seed) -> tuple[list, list
         lines.append(f"latency: {len(samples)} blocks, from {min(values)} to {max(values)} cycles "
                      "(irregular line, not checked)")
 
-    problems += compare_counters(res.prefix_counters(blocks), end, seed,
-                                 args.unpredicted.split(","), lines)
+    expected = res.prefix_counters(blocks)
+    expected["prbs_err"] = expected_prbs(frames, end, lines)
+    problems += compare_counters(expected, end, seed, args.unpredicted.split(","), lines)
+    problems += check_tx_counters(end, seed, lines)
     lines.append(f"client words: {len(got_words)} received, {len(rm.expected_words(frames)[0])} "
                  f"expected, {compared} compared, blocks output {blocks}")
     return problems, lines
@@ -281,6 +318,13 @@ def main(argv=None) -> int:
     line_cycles, line_words = read_cycle_words(args.dump / LINE_FILE, rm.WORD_BITS)
     got = read_cycle_words(args.dump / CLIENT_FILE, mm.CLIENT_W, with_user=True)
     tol = (int(end["rx_active"]) >> 12) & 0xF
+    if "tol_initial" in end:
+        # tolerance changes under traffic, each from the frame the specification names
+        tol = [(0, int(end["tol_initial"]))]
+        k = 0
+        while f"tol_change{k}_sample" in end:
+            tol.append((int(end[f"tol_change{k}_sample"]), int(end[f"tol_change{k}_tol"])))
+            k += 1
     res = rm.receive(line_words, line_cycles, tol)
     print(f"test: {end.get('test', '?')}, seed {seed}, tolerance {tol}")
     outcomes = [("", res)]

@@ -14,6 +14,7 @@ WORD_BITS = WORD_SAMPLES * ch.SAMPLE_W
 FRAME_SAMPLES = mm.HDR_W + mm.SD_N * mm.SD_N
 BLOCK_SAMPLES = mm.SD_N * mm.SD_N
 MIN_FRAME_CYCLES = 124
+PRBS_LOSS_RUN = 64  # errored words in a row that make the checker load again
 SIGN = 1 << (ch.SAMPLE_W - 1)
 ROTATIONS = (0, 180)
 
@@ -141,9 +142,20 @@ class SdReceiver:
     'incomplete'.
     """
 
-    def __init__(self, tol: int = mm.RX_TOL_DEFAULT, unknown_mode_output: bool = False) -> None:
-        self.tol = tol
+    def __init__(self, tol: int | list[tuple[int, int]] = mm.RX_TOL_DEFAULT,
+                 unknown_mode_output: bool = False) -> None:
+        # A tolerance schedule lists (stream sample, TOL) pairs: an alignment word is judged
+        # with the TOL of the last pair at or before the first sample of its frame.
+        self.schedule = sorted(tol) if isinstance(tol, list) else [(0, tol)]
         self.unknown_mode_output = unknown_mode_output
+
+    def tol_at(self, position: int) -> int:
+        tol = self.schedule[0][1]
+        for sample, value in self.schedule:
+            if sample > position:
+                break
+            tol = value
+        return tol
 
     def run(self, samples: np.ndarray, word_cycles) -> SdRxResult:
         samples = np.asarray(samples, dtype=np.uint8)
@@ -173,7 +185,7 @@ class SdReceiver:
                 if e is None:
                     end_of_stream = True
                     break
-                if e <= self.tol:
+                if e <= self.tol_at(p + length):
                     lock = (p + length, length)
                     break
             if lock is None:
@@ -210,7 +222,7 @@ class SdReceiver:
         while position + mm.ALIGN_W <= total:
             e = align_errors(stream, position)
             if not first:
-                bad = bad + 1 if e > self.tol else 0
+                bad = bad + 1 if e > self.tol_at(position) else 0
             first = False
             if bad == mm.LOSS_BAD_WORDS:
                 res.counters["lof"] += 1
@@ -304,9 +316,37 @@ class SdReceiver:
             res.counters["lof_frames"] = None
 
 
-def receive(words: np.ndarray, word_cycles, tol: int = mm.RX_TOL_DEFAULT,
+def receive(words: np.ndarray, word_cycles, tol: int | list[tuple[int, int]] = mm.RX_TOL_DEFAULT,
             unknown_mode_output: bool = False) -> SdRxResult:
     return SdReceiver(tol, unknown_mode_output).run(line_samples(words), word_cycles)
+
+
+def prbs_check(words: np.ndarray) -> tuple[int, int]:
+    """Bit errors and reloads after lock of the receive PRBS31 checker over client words taken
+    from a load on. Each word is predicted from the 31 bits before it, predicted bits are fed
+    back, and the 64th errored word in a row makes the next word a load word."""
+    errors = losses = run = 0
+    state = None
+    lock = False
+    for word in np.asarray(words, dtype=np.uint8):
+        if state is None:
+            state = word[mm.CLIENT_W - mm.PRBS_LEN:].copy()
+            continue
+        seq = np.zeros(mm.PRBS_LEN + mm.CLIENT_W, dtype=np.uint8)
+        seq[:mm.PRBS_LEN] = state
+        mm._lfsr_extend(seq, mm.PRBS_LEN, seq.size, mm.PRBS_LEN, mm.PRBS_TAP)
+        predicted = seq[mm.PRBS_LEN:]
+        state = predicted[mm.CLIENT_W - mm.PRBS_LEN:].copy()
+        mismatches = int(np.count_nonzero(predicted != word))
+        errors += mismatches
+        if mismatches == 0:
+            lock, run = True, 0
+            continue
+        run += 1
+        if run == PRBS_LOSS_RUN:
+            losses += int(lock)
+            lock, run, state = False, 0, None
+    return errors, losses
 
 
 def expected_words(frames: list[SdFrame]) -> tuple[np.ndarray, np.ndarray, list]:

@@ -147,6 +147,52 @@ def test_slip_loses_frame_after_five_bad_words_and_relocks():
     assert len(flywheel) == 4 and all(f.uncorrectable for f in flywheel)
 
 
+def test_tolerance_schedule_judges_each_frame_from_its_start():
+    frames = sent_frames(14, seed=18)
+    for n in range(4, 9):
+        frames[n].bits[[3, 10, 17, 24]] ^= 1  # four errors in the alignment words of frames 4 to 8
+    words, cycles = line(frames, 19)
+    assert rm.receive(words, cycles).counters["lof"] == 0
+    strict = rm.receive(words, cycles, [(0, 6), (4 * rm.FRAME_SAMPLES, 2)])
+    assert strict.counters["lof"] == 1
+    late = rm.receive(words, cycles, [(0, 6), (4 * rm.FRAME_SAMPLES + 1, 2)])
+    assert late.counters["lof"] == 0
+
+
+def test_prbs_checker_counts_each_error_once_and_reloads():
+    words = mm.Prbs31().words(200)
+    assert rm.prbs_check(words) == (0, 0)
+    hit = words.copy()
+    hit[5, [0, 100, 1023]] ^= 1
+    hit[9, 7] ^= 1
+    assert rm.prbs_check(hit) == (4, 0)
+    # 64 words of another phase make the next word a load word, and the count goes on from there
+    shifted = np.concatenate([words[:20], mm.Prbs31().words(300)[200:264], words[100:130]])
+    errors, losses = rm.prbs_check(shifted)
+    assert losses == 1
+    assert errors == int(np.count_nonzero(shifted[20:84] != words[20:84]))
+
+
+def test_checker_compares_the_prbs_count_and_the_transmit_counters(tmp_path, capsys):
+    tx = mm.Transmitter()
+    frames = [tx.frame(mm.SD_MODE, 55, prbs=True) for _ in range(8)]
+    frames[3].bits[mm.HDR_W + mm.SD_N * 6 + 5] ^= 1  # one corrected bit
+    words, cycles = line(frames, 21)
+    res = rm.receive(words, cycles)
+    write_dump(tmp_path, words, cycles, res)
+    end = tmp_path / check_sd.END_FILE
+    text = end.read_text().replace("rx_active=24583", "rx_active=24839") + "prbs_from_start=1\n"
+    end.write_text(text)
+    assert check_sd.main([str(tmp_path)]) == 0
+    end.write_text(text.replace("cnt_prbs_err=0", "cnt_prbs_err=1"))
+    assert check_sd.main([str(tmp_path)]) == 1
+    end.write_text(text.replace("tx_counter_frames=9", "tx_counter_frames=7"))
+    assert check_sd.main([str(tmp_path)]) == 1
+    end.write_text(text.replace("tx_seen_words=600\n", ""))
+    assert check_sd.main([str(tmp_path)]) == 1
+    assert "CNT_TX_FRAMES >= 8" in capsys.readouterr().out
+
+
 def test_index_jump_counts_twice():
     tx = mm.Transmitter()
     frames = [tx.frame(mm.SD_MODE) for _ in range(4)]
@@ -184,6 +230,8 @@ def write_dump(folder, words, cycles, res, *, blocks=None, corrupt=False, latenc
         fh.write(f"snapshot_cycle={int(cycles[-1]) + 2000}\n")
         for name, value in counters.items():
             fh.write(f"cnt_{name}={value}\n")
+        for name, counted, seen in (("words", 600, 600), ("underruns", 0, 0), ("frames", 9, 8)):
+            fh.write(f"tx_counter_{name}={counted}\ntx_seen_{name}={seen}\n")
     with open(folder / check_sd.LATENCY_FILE, "w") as fh:
         for cycle, value in latency_reads:
             fh.write(f"{cycle} {value}\n")

@@ -57,6 +57,8 @@ module msn_tb_sd_line
   longint slip_sample = -1;  // receive stream position of the last slip
   longint word_edge[$];  // edge at which each receive word is taken
   longint rx_words = 0;
+  bit flip_sample[longint];  // stream positions whose sign is inverted on the way in
+  longint flips_done = 0;
 
   // CONTROL
   task automatic set_pace(int step, int period);
@@ -127,10 +129,22 @@ module msn_tb_sd_line
   endfunction
 
   task automatic push(logic [2:0] sample);
+    longint position;
     if (ring_count == RING_SIZE) $fatal(1, "SD line: channel buffer overflow");
+    position = rx_samples + longint'(ring_count);
+    if (flip_sample.exists(position)) begin
+      sample[2] = ~sample[2];
+      flip_sample.delete(position);
+      flips_done++;
+    end
     ring[(ring_head+ring_count)%RING_SIZE] = sample;
     ring_count++;
   endtask
+
+  // position in the receive stream of the next sample to enter the channel
+  function automatic longint next_position();
+    return rx_samples + longint'(ring_count);
+  endfunction
 
   task automatic push_random(int samples);
     for (int i = 0; i < samples; i++) push(3'($urandom));
@@ -172,6 +186,7 @@ module msn_tb_sd_line
       delete_left = 0;
       rx_samples  = 0;
       word_edge.delete();
+      flip_sample.delete();
       push_random(prepend);
       restart_frame_sample = longint'(prepend) + to_frame;
       slip_sample = -1;

@@ -184,7 +184,9 @@ module tb_msn_fec_sd
     return longint'($ceil(count * frame_cycles()));
   endfunction
 
+  `include "tb_msn_fec_sd_regs.svh"
   `include "tb_msn_fec_sd_common.svh"
+  `include "tb_msn_fec_sd_commit.svh"
   `include "tb_msn_fec_sd_tests.svh"
 
   // TEST SELECTION
@@ -232,6 +234,12 @@ module tb_msn_fec_sd
       "sd_tx_srst": test_tx_srst();
       "sd_burst_srst": test_burst_srst();
       "sd_prbs": test_prbs();
+      "sd_prbs_err": test_prbs_err();
+      "sd_irq": test_irq();
+      "sd_cnt_snapshot": test_cnt_snapshot();
+      "sd_tx_commit_frame": test_tx_commit_frame();
+      "sd_rx_cfg_traffic": test_rx_cfg_traffic();
+      "sd_tx_commit_edge": test_tx_commit_edge();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -161,13 +161,24 @@ task automatic loopback_finish();
   end
   reg_read(REG_RX_ACTIVE, data);
   rx_dump.record("RX_ACTIVE", 64'(data));
+
+  // transmit counters since i_rst_n against what the line and the client saw
+  read_counter(CNT_TX_WORDS, value);
+  rx_dump.record("tx_counter_words", value);
+  rx_dump.record("tx_seen_words", longint'(client.accepted));
+  read_counter(CNT_TX_UNDERRUN, value);
+  rx_dump.record("tx_counter_underruns", value);
+  rx_dump.record("tx_seen_underruns", longint'(line.underruns));
+  read_counter(CNT_TX_FRAMES, value);
+  rx_dump.record("tx_counter_frames", value);
+  rx_dump.record("tx_seen_frames", longint'(tx_heads));
   rx_dump.close();
 
   expect_counter(CNT_TX_WORDS, longint'(client.accepted));
   expect_counter(CNT_TX_UNDERRUN, longint'(line.underruns));
   expect_counter(CNT_RX_WORDS, longint'(sink.received));
   expect_counter(CNT_DECODE_DROP, 0);
-  expect_counter(CNT_PRBS_ERR, 0);
+  expect_counter(CNT_PRBS_ERR, prbs_ref_on ? longint'(prbs_ref_errors) : 0);
   result("client_words", $sformatf("%0d", client.accepted));
   result("rx_words", $sformatf("%0d", sink.received));
   result("rx_tuser_words", $sformatf("%0d", sink.user_words));

@@ -542,6 +542,7 @@ task automatic test_prbs();
   reg_write(REG_TX_COMMIT, 32'h1);
   wait_cycles(2);
   reg_expect(REG_RX_ACTIVE, RX_CFG_RESET | 32'h1 << RX_CFG_PRBS_CHK);
+  rx_dump.record("prbs_from_start", 1);
   loopback_start();
   client.enable = 1'b0;
   sink.check    = SINK_NONE;
