@@ -20,6 +20,11 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Werror-USERERR
 # as long. The job count goes into -MAKEFLAGS too, because these flags replace the -j that Verilator
 # would otherwise pass to its make.
 HD_SIM_OPTS := --unroll-count 16 -MAKEFLAGS "-j$(JOBS) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+# The 64 HD engines are verilated and compiled once (rtl/msn_hd_sim.vlt), in the top-level and the
+# engine array testbenches. Verilator 5.052 compiles a marked module with parameters again for every
+# instance, so the engine takes its tag width from the scheduler package and has no parameters.
+HD_SIM_VLT := rtl/msn_hd_sim.vlt
+VERILATOR_HD_HIER := --hierarchical $(HD_SIM_VLT)
 
 SD_F := rtl/msn_fec_sd.f
 SD_TOP := msn_fec_sd
@@ -149,6 +154,29 @@ $(BUILD)/unit/tb_msn_sd_decoder/run.ok: dv/tb/unit/tb_msn_sd_decoder.sv $(wildca
 	done
 	touch $@
 
+$(BUILD)/unit/tb_msn_hd_engine_array/run.ok: dv/tb/unit/tb_msn_hd_engine_array.sv $(wildcard rtl/*.sv rtl/*/*.sv) \
+    $(HD_F) $(HD_SIM_VLT)
+	mkdir -p $(BUILD)/unit/tb_msn_hd_engine_array
+	$(VERILATOR_SIM) $(VERILATOR_HD_HIER) -f $(HD_F) $< --top-module tb_msn_hd_engine_array \
+	  -Mdir $(BUILD)/unit/tb_msn_hd_engine_array > $(BUILD)/unit/tb_msn_hd_engine_array/build.log
+	$(BUILD)/unit/tb_msn_hd_engine_array/Vtb_msn_hd_engine_array +verilator+rand+reset+2 +verilator+seed+1 \
+	  +seed=1 | tee $(BUILD)/unit/tb_msn_hd_engine_array/run.log
+	grep -q "^TEST PASSED" $(BUILD)/unit/tb_msn_hd_engine_array/run.log
+	touch $@
+
+# The window testbench runs at the product's 64 engines, where the band fill reaches its bound, and
+# again at 16, where every line-rate case commits in every cycle, as in a truncated period.
+unit: $(BUILD)/unit/tb_msn_hd_window_e16/run.ok
+
+$(BUILD)/unit/tb_msn_hd_window_e16/run.ok: dv/tb/unit/tb_msn_hd_window.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F)
+	mkdir -p $(BUILD)/unit/tb_msn_hd_window_e16
+	$(VERILATOR_SIM) -f $(HD_F) $< --top-module tb_msn_hd_window -GENGINES=16 \
+	  -Mdir $(BUILD)/unit/tb_msn_hd_window_e16 > $(BUILD)/unit/tb_msn_hd_window_e16/build.log
+	$(BUILD)/unit/tb_msn_hd_window_e16/Vtb_msn_hd_window +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
+	  | tee $(BUILD)/unit/tb_msn_hd_window_e16/run.log
+	grep -q "^TEST PASSED" $(BUILD)/unit/tb_msn_hd_window_e16/run.log
+	touch $@
+
 $(BUILD)/unit/%/run.ok: dv/tb/unit/%.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F)
 	mkdir -p $(BUILD)/unit/$*
 	$(VERILATOR_SIM) -f $(HD_F) $< --top-module $* -Mdir $(BUILD)/unit/$* > $(BUILD)/unit/$*/build.log
@@ -173,10 +201,10 @@ $(BUILD)/cases/done: dv/model/gen_cases.py dv/model/msn_model.py dv/model/msn_hd
 
 TB_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh) $(HD_F) dv/tb/tb.f
 
-$(BUILD)/top/Vtb_msn_fec_hd: $(TB_SOURCES)
+$(BUILD)/top/Vtb_msn_fec_hd: $(TB_SOURCES) $(HD_SIM_VLT)
 	mkdir -p $(BUILD)/top
-	$(VERILATOR_SIM) $(HD_SIM_OPTS) -f $(HD_F) -f dv/tb/tb.f --top-module tb_msn_fec_hd -GENGINES=$(ENGINES) \
-	  -Mdir $(BUILD)/top > $(BUILD)/top/build.log
+	$(VERILATOR_SIM) $(VERILATOR_HD_HIER) $(HD_SIM_OPTS) -f $(HD_F) -f dv/tb/tb.f --top-module tb_msn_fec_hd \
+	  -GENGINES=$(ENGINES) -Mdir $(BUILD)/top > $(BUILD)/top/build.log
 
 # SD TOP LEVEL
 SD_TB_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh) $(SD_F) dv/tb/tb_sd.f

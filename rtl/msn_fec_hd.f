@@ -3,6 +3,7 @@ rtl/msn_gf_tables_pkg.sv
 rtl/msn_gf_pkg.sv
 rtl/msn_hd_engine_pkg.sv
 rtl/msn_hd_conflict_pkg.sv
+rtl/msn_hd_sched_pkg.sv
 rtl/ram/msn_ram_1r1w.sv
 rtl/msn_regs.sv
 rtl/msn_perf_mon.sv
@@ -60,7 +61,6 @@ rtl/msn_hd_window_band_row.sv
 rtl/msn_hd_window_band.sv
 rtl/msn_hd_window_out.sv
 rtl/msn_hd_window.sv
-rtl/msn_hd_sched_pkg.sv
 rtl/msn_hd_sched_timer.sv
 rtl/msn_hd_sched_blocks.sv
 rtl/msn_hd_sched_slots.sv

@@ -3,23 +3,23 @@ module msn_hd_engine
   import msn_pkg::*;
   import msn_gf_pkg::*;
   import msn_hd_engine_pkg::*;
-#(
-    parameter int TAG_W = 8
-) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic                 i_valid,
-    input  logic    [SYND_W-1:0] i_synd,         // S1, S3, S5, S7, then parity at the top
-    input  m_sel_e               i_m_sel,
-    input  t_sel_e               i_t_sel,
-    input  logic                 i_zero_column,  // column half belongs to an all-zero block
-    input  logic    [ TAG_W-1:0] i_tag,
-    output logic                 o_valid,
-    output logic                 o_ok,
-    output degree_t              o_count,
-    output pos_t    [ T_MAX-1:0] o_pos,
-    output logic    [ T_MAX-1:0] o_pos_valid,
-    output logic    [ TAG_W-1:0] o_tag
+  import msn_hd_sched_pkg::PAIR_ID_W;
+  import msn_hd_sched_pkg::pair_id_t;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_valid,
+    input  logic     [SYND_W-1:0] i_synd,         // S1, S3, S5, S7, then parity at the top
+    input  m_sel_e                i_m_sel,
+    input  t_sel_e                i_t_sel,
+    input  logic                  i_zero_column,  // column half belongs to an all-zero block
+    input  pair_id_t              i_tag,
+    output logic                  o_valid,
+    output logic                  o_ok,
+    output degree_t               o_count,
+    output pos_t     [ T_MAX-1:0] o_pos,
+    output logic     [ T_MAX-1:0] o_pos_valid,
+    output pair_id_t              o_tag
 );
 
   localparam int SIDE_DELAY = LOCATOR_LATENCY + ROOTS_LATENCY;
@@ -95,11 +95,11 @@ module msn_hd_engine
   );
 
   // SIDEBAND DELAY
-  m_sel_e             m_sel_r      [SIDE_DELAY];
-  t_sel_e             t_sel_r      [SIDE_DELAY];
-  logic               zero_column_r[SIDE_DELAY];
-  logic               parity_r     [SIDE_DELAY];
-  logic   [TAG_W-1:0] tag_r        [SIDE_DELAY];
+  m_sel_e   m_sel_r      [SIDE_DELAY];
+  t_sel_e   t_sel_r      [SIDE_DELAY];
+  logic     zero_column_r[SIDE_DELAY];
+  logic     parity_r     [SIDE_DELAY];
+  pair_id_t tag_r        [SIDE_DELAY];
 
   always_ff @(posedge i_clk) begin
     m_sel_r[0] <= i_m_sel;
@@ -118,7 +118,7 @@ module msn_hd_engine
 
   // POSITIONS
   msn_hd_engine_position #(
-      .TAG_W(TAG_W)
+      .TAG_W(PAIR_ID_W)
   ) u_position (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

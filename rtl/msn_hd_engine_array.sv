@@ -136,9 +136,7 @@ module msn_hd_engine_array
   assign engine_valid = valid_r[READ_LATENCY] && i_synd_valid;
 
   for (genvar e = 0; e < E; e++) begin : g_engine
-    msn_hd_engine #(
-        .TAG_W(PAIR_ID_W)
-    ) u_engine (
+    msn_hd_engine u_engine (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_valid      (engine_valid),

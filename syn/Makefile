@@ -28,7 +28,6 @@ MODELS_msn_hd_syndrome_store := msn_hd_synd_group
 MODELS_msn_sd_decoder := msn_sd_engine
 MODELS_msn_sd_engine := msn_sd_eng_algebra
 ALL_MODELS := $(foreach unit,$(HD_UNITS) $(SD_UNITS),$(MODELS_$(unit)))
-PARAMS_msn_hd_engine := TAG_W 4
 # SAT-based resource sharing ran for over ten minutes on the array shell without finishing,
 # so the large units and their black boxes are synthesized flat without it. The whole syndrome
 # store ran out of 8 GB in the coarse passes, so each group of index units is a black box.

@@ -1,7 +1,7 @@
 module tb_msn_hd_engine;
   import msn_pkg::*;
 
-  localparam int TAG_W = 16;
+  localparam int TAG_W = msn_hd_sched_pkg::PAIR_ID_W;
   localparam int LATENCY = 10;
   localparam int POS_W = ROW_W + 1;
   localparam int FIELD = 1 << GF_M;
@@ -144,9 +144,7 @@ module tb_msn_hd_engine;
   logic [T_MAX-1:0] out_pos_valid;
   logic [TAG_W-1:0] out_tag;
 
-  msn_hd_engine #(
-      .TAG_W(TAG_W)
-  ) dut (
+  msn_hd_engine dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_valid      (in_valid),

@@ -1,7 +1,7 @@
 module tb_msn_hd_window;
   import msn_pkg::*;
 
-  parameter int ENGINES = 16;
+  parameter int ENGINES = 64;
 
   localparam int SLOTS = 9;
   localparam int SLOT_ID_W = $clog2(SLOTS);
