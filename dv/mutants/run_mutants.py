@@ -1,14 +1,26 @@
 #!/usr/bin/env python3
 import argparse
+import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-SIM = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique",
-       "--x-initial", "unique", "-j", "2"]
+
+# A row runs the make target that make test runs for its test, in a copy of the tree with the fault
+# applied, so the recipe (file list, model vectors, seeds, hierarchical blocks) follows the Makefile.
+TOP_LISTS = {"top": ("top", "dv/tests/tests.txt"), "top-sd": ("top-sd", "dv/tests/tests_sd.txt")}
+
+SLOW_FIRST = ("tb_msn_hd_engine_array", "tb_msn_sd_engine", "tb_msn_sd_decoder")
+
+# Lines by which a testbench reports a failed check, assertion or its cycle watchdog
+FAILURE = re.compile(r"%Fatal|%Error|^TEST FAILED|^\S+\s+[\d.]+ s\s+FAIL", re.M)
+NOT_A_CHECK = re.compile(r"did not converge|Segmentation fault|core dumped", re.I)
 
 
 def load(table):
@@ -21,74 +33,181 @@ def load(table):
     return rows
 
 
-def run_one(row, build, filelist):
-    work = build / row["id"]
+def copy_tree(work):
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(ROOT / "rtl", work / "rtl")
+    work.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("__pycache__", ".pytest_cache")
+    for name in ("rtl", "dv"):
+        shutil.copytree(ROOT / name, work / name, ignore=ignore)
+    shutil.copy2(ROOT / "Makefile", work / "Makefile")
+
+
+def plant(row, work):
     target = work / row["file"]
+    if not target.exists():
+        return False
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row["id"], "gone", "line no longer matches the table"
+        return False
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    return True
 
-    flist = work / "design.f"
-    flist.write_text((ROOT / filelist).read_text().replace("rtl/", f"{work}/rtl/"))
+
+def recipe(row, work):
+    """Make target, simulator and run logs of the row's test inside the copy."""
     kind, name = row["test"].split(":", 1)
     if kind == "unit":
-        cmd = SIM + ["-f", str(flist), str(ROOT / f"dv/tb/unit/{name}.sv"), "--top-module", name,
-                     "-Mdir", str(work / "obj")]
-        run = [str(work / "obj" / f"V{name}"), "+verilator+rand+reset+2", "+seed=1"]
-    else:
-        cmd = SIM + ["-f", str(flist), "-f", str(ROOT / "dv/tb/tb.f"), "--top-module", "tb_msn_fec_hd",
-                     "-GENGINES=16", "-Mdir", str(work / "obj")]
-        run = [sys.executable, str(ROOT / "dv/run_tests.py"), "--sim", str(work / "obj/Vtb_msn_fec_hd"),
-               "--build", str(work / "tests"), "--only", name, str(ROOT / "dv/tests/tests.txt")]
-    built = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
-    if built.returncode != 0:
-        return row["id"], "build-error", built.stderr.strip().splitlines()[-1:]
+        folder = Path("build/unit") / name
+        return f"{folder}/run.ok", folder / f"V{name}", [folder / "run*.log"]
+    target, tests = TOP_LISTS[kind]
+    test_list = work / tests
+    kept = [line for line in test_list.read_text().splitlines() if line.split()[:1] == [name]]
+    if not kept:
+        return None
+    test_list.write_text(kept[0] + "\n")
+    folder = Path("build/top" if kind == "top" else "build/top_sd")
+    return target, folder / f"Vtb_msn_fec_{'hd' if kind == 'top' else 'sd'}", [folder / name / "*.log"]
+
+
+def stop(process):
     try:
-        result = subprocess.run(run, cwd=ROOT, capture_output=True, text=True, timeout=1800)
-    except subprocess.TimeoutExpired:
-        return row["id"], "timeout", "wall-clock limit"
-    passed = result.returncode == 0 and ("TEST PASSED" in result.stdout or kind == "top")
-    return row["id"], "survived" if passed else "killed", ""
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+    process.wait()
+
+
+def run_one(row, build, jobs, build_limit, run_limit):
+    work = build / row["id"]
+    copy_tree(work)
+    if not plant(row, work):
+        return report(row, "gone", "line no longer matches the table", 0.0)
+    made = recipe(row, work)
+    if made is None:
+        return report(row, "gone", f"no test {row['test']} in the test list", 0.0)
+    verdict, detail, seconds = run_make(work, made, jobs, build_limit, run_limit)
+    # A failed build is tried once more from scratch, because the link of the hierarchical SD
+    # decoder testbench can fail on an engine library archived before all its objects were built.
+    if verdict == "build-error":
+        shutil.rmtree(work / "build", ignore_errors=True)
+        verdict, detail, seconds = run_make(work, made, jobs, build_limit, run_limit)
+    if verdict == "survived":
+        proof = prove(row, work)
+        if proof is not None:
+            verdict = "proved equivalent" if proof else "survived, eqy proof failed"
+    return report(row, verdict, detail, seconds)
+
+
+def report(row, verdict, detail, seconds):
+    print(f"{row['id']}\t{verdict}\t{seconds:.0f} s", flush=True)
+    return row["id"], verdict, detail, seconds
+
+
+def run_make(work, made, jobs, build_limit, run_limit):
+    target, sim, logs = made
+    start = time.time()
+    command = ["make", "BUILD=build", f"JOBS={jobs}", "SIM_JOBS=1", target]
+    with open(work / "make.log", "w") as log:
+        process = subprocess.Popen(command, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        built_at = None
+        while process.poll() is None:
+            time.sleep(2)
+            now = time.time()
+            if built_at is None and (work / sim).exists():
+                built_at = now
+            if built_at is None and now - start > build_limit:
+                stop(process)
+                return "timeout", f"build past {build_limit} s", now - start
+            if built_at is not None and now - built_at > run_limit:
+                stop(process)
+                return "timeout", f"test past {run_limit} s", now - start
+    verdict, detail = judge(work, sim, logs, process.returncode)
+    return verdict, detail, time.time() - start
+
+
+def judge(work, sim, logs, returncode):
+    if returncode == 0:
+        return "survived", ""
+
+    # A failure counts as a kill only once the simulator has run and a check has reported it
+    output = [work / "make.log"] + [path for pattern in logs for path in work.glob(str(pattern))]
+    if not (work / sim).exists() or len(output) == 1:
+        text = (work / "make.log").read_text(errors="replace").strip().splitlines()
+        errors = [line for line in text if line.startswith("%Error") or "rror:" in line]
+        return "build-error", (errors[:1] or text[-1:] or ["no output"])[0][:100]
+    text = "\n".join(path.read_text(errors="replace") for path in output)
+    failures = [line for line in text.splitlines() if FAILURE.search(line) and not NOT_A_CHECK.search(line)]
+    if not failures:
+        return "no-verdict", "the test failed without a check reporting it"
+    return "killed", failures[0].strip()[:100]
+
+
+def prove(row, work):
+    """Runs the committed eqy proof that the resolution column names, original against mutant."""
+    match = re.search(r"dv/mutants/(eqy/\S+\.eqy)", row.get("resolution") or "")
+    if not match:
+        return None
+    script = (Path(__file__).parent / match.group(1)).read_text()
+    script = script.replace("@GOLD@", str(ROOT)).replace("@GATE@", str(work))
+    (work / "proof.eqy").write_text(script)
+    result = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(work / "eqy"), str(work / "proof.eqy")],
+                            cwd=work, capture_output=True, text=True)
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--filelist", default="rtl/msn_fec_hd.f")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--build-limit", type=int, default=3600, help="wall-clock seconds for a build")
+    parser.add_argument("--run-limit", type=int, default=1200, help="wall-clock seconds for a test")
     parser.add_argument("--only", nargs="*")
     args = parser.parse_args()
 
     rows = [row for row in load(args.table) if not args.only or row["id"] in args.only]
+    if args.only and len(rows) != len(args.only):
+        print("unknown rows: " + " ".join(sorted(set(args.only) - {row["id"] for row in rows})))
+        sys.exit(1)
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        results = list(pool.map(lambda row: run_one(row, build, args.filelist), rows))
+    # Each row builds with two compile jobs
+    workers = max(1, args.jobs // 2)
+    if shutil.which("ccache"):
+        os.environ.setdefault("OBJCACHE", "ccache")
+    # The product-size testbenches start first, so that the long builds overlap the short ones
+    order = sorted(rows, key=lambda row: row["test"].split(":")[-1] not in SLOW_FIRST)
+    with ThreadPoolExecutor(max_workers=workers) as pool:
+        done = dict(zip((row["id"] for row in order),
+                        pool.map(lambda row: run_one(row, build, 2, args.build_limit, args.run_limit),
+                                 order)))
+    results = [done[row["id"]] for row in rows]
 
     resolution = {row["id"]: (row.get("resolution") or "").strip() for row in rows}
     waived = {ident for ident, text in resolution.items() if text.startswith("waived:")}
     known = {ident for ident, text in resolution.items() if text.startswith("known issue:")}
+    proved = {ident for ident, verdict, _, _ in results if verdict == "proved equivalent"}
     failures = 0
     if len(waived) > 2:
         print(f"{len(waived)} waivers, at most two are allowed")
         failures += 1
-    for (ident, verdict, detail), row in zip(results, rows):
+    for (ident, verdict, detail, seconds), row in zip(results, rows):
         note = resolution[ident] if verdict != "killed" else ""
-        print(f"{ident}\t{row['unit']}\t{row['test']}\t{verdict}\t{detail}{note}")
-        if verdict != "killed" and ident not in waived | known:
+        print(f"{ident}\t{row['unit']}\t{row['test']}\t{verdict}\t{seconds:.0f} s\t{detail}{note}")
+        if verdict != "killed" and ident not in proved and ident not in waived | known:
             failures += 1
-    killed = sum(1 for _, verdict, _ in results if verdict == "killed")
-    survived_known = sum(1 for ident, verdict, _ in results if verdict != "killed" and ident in known)
-    survived_waived = sum(1 for ident, verdict, _ in results if verdict != "killed" and ident in waived)
-    print(f"mutants: {killed} killed, {survived_waived} waived, {survived_known} listed as known issues, "
-          f"{len(results) - killed - survived_waived - survived_known} unresolved")
+    killed = sum(1 for _, verdict, _, _ in results if verdict == "killed")
+    left = [(ident, verdict) for ident, verdict, _, _ in results if verdict != "killed" and ident not in proved]
+    survived_known = sum(1 for ident, _ in left if ident in known)
+    survived_waived = sum(1 for ident, _ in left if ident in waived)
+    print(f"mutants: {killed} killed, {len(proved)} proved equivalent, {survived_waived} waived, "
+          f"{survived_known} listed as known issues, "
+          f"{len(left) - survived_waived - survived_known} unresolved")
     sys.exit(1 if failures else 0)
 
 
