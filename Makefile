@@ -20,9 +20,11 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Werror-USERERR
 # as long. The job count goes into -MAKEFLAGS too, because these flags replace the -j that Verilator
 # would otherwise pass to its make.
 HD_SIM_OPTS := --unroll-count 16 -MAKEFLAGS "-j$(JOBS) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
-# The 64 HD engines are verilated and compiled once (rtl/msn_hd_sim.vlt), in the top-level and the
-# engine array testbenches. Verilator 5.052 compiles a marked module with parameters again for every
-# instance, so the engine takes its tag width from the scheduler package and has no parameters.
+# The 64 engines of the HD top-level testbench are verilated and compiled once (rtl/msn_hd_sim.vlt).
+# Verilator 5.052 compiles a marked module with parameters again for every instance, so the engine
+# takes its tag width from the scheduler package and has no parameters. The engine array testbench
+# builds flat, because verilated this way at 16 engines it passed 3.5 GB in Verilator, against 1.6 GB
+# flat, and at 64 engines it passed 4.2 GB.
 HD_SIM_VLT := rtl/msn_hd_sim.vlt
 VERILATOR_HD_HIER := --hierarchical $(HD_SIM_VLT)
 
@@ -152,16 +154,6 @@ $(BUILD)/unit/tb_msn_sd_decoder/run.ok: dv/tb/unit/tb_msn_sd_decoder.sv $(wildca
 	    > $(BUILD)/unit/tb_msn_sd_decoder/run_$$seed.log || exit 1; \
 	  grep "^TEST PASSED" $(BUILD)/unit/tb_msn_sd_decoder/run_$$seed.log || exit 1; \
 	done
-	touch $@
-
-$(BUILD)/unit/tb_msn_hd_engine_array/run.ok: dv/tb/unit/tb_msn_hd_engine_array.sv $(wildcard rtl/*.sv rtl/*/*.sv) \
-    $(HD_F) $(HD_SIM_VLT)
-	mkdir -p $(BUILD)/unit/tb_msn_hd_engine_array
-	$(VERILATOR_SIM) $(VERILATOR_HD_HIER) -f $(HD_F) $< --top-module tb_msn_hd_engine_array \
-	  -Mdir $(BUILD)/unit/tb_msn_hd_engine_array > $(BUILD)/unit/tb_msn_hd_engine_array/build.log
-	$(BUILD)/unit/tb_msn_hd_engine_array/Vtb_msn_hd_engine_array +verilator+rand+reset+2 +verilator+seed+1 \
-	  +seed=1 | tee $(BUILD)/unit/tb_msn_hd_engine_array/run.log
-	grep -q "^TEST PASSED" $(BUILD)/unit/tb_msn_hd_engine_array/run.log
 	touch $@
 
 # The window testbench runs at the product's 64 engines, where the band fill reaches its bound, and

@@ -58,11 +58,11 @@ outside CI.
      - serious
      - Banks by index mod 128, valid bits in flops instead of SRAM clears,
        a port table per bank.
-     - ``tb_msn_hd_window`` carries the bank-port assertion. It was run by
-       hand at E = 64 with the commit patterns of the worst legal
-       configuration of every m (m = 256 W 7/2, 320 W 5/4, 384 W 7/3, 448
-       W 8/3, 512 W 6/5) at their zero-slack start phases, and CI runs it at
-       E = 16. Every top-level decoder test runs with the assertion on.
+     - ``tb_msn_hd_window`` carries the bank-port assertion. CI runs it at
+       E = 64 with the commit patterns of the worst legal configuration of
+       every m (m = 256 W 7/2, 320 W 5/4, 384 W 7/3, 448 W 8/3, 512 W 6/5)
+       at their zero-slack start phases, and again at E = 16. Every
+       top-level decoder test runs with the assertion on.
    * - DR-4
      - Column flips stored as whole columns cannot leave in row order without
        an m x m buffer.

@@ -41,9 +41,8 @@ Not built or not run yet
   (``msn_perf_mon``, ``msn_tx_gearbox``, ``msn_rx_aligner``, ``msn_hd_engine``)
   have not been laid out, and the gate-level test of a synthesized netlist has
   not been run.
-* The 64-engine runs of ``tb_msn_hd_window`` (band-fill slack exactly as
-  derived) are by hand. ``make test`` builds the window testbench with 16
-  engines. The unit testbenches build with fully unrolled loops, as before.
+* ``tb_msn_hd_engine_array`` runs at 16 engines, for the reason given in the
+  test plan. The unit testbenches build with fully unrolled loops, as before.
 * The 45 decoder runs at the product configuration (``dec_<m>_<t>_<rate>``,
   every HD mode at W = 7 and two passes over 100 frames at three error rates)
   are split between ``make test`` (the 15 middle rates, which pass) and
@@ -116,19 +115,22 @@ Weaknesses
   boxes, and checks each of them once on its own. A combinational loop
   through the ports of a black box is not seen. The HD part passed in 4
   minutes with a peak of 5.0 GB.
-* Hierarchical verilation does not help the HD build with Verilator 5.052.
-  A parameterized ``hier_block`` is verilated and compiled on its own, but
-  the final run ignores its library and compiles every instance again
-  (an open Verilator issue, "Parametrized hierarchical blocks are broken").
-  The engine, the conflict record, the syndrome group and the window plane
-  all have parameters. A block without parameters works, as in the SD build.
-  Wrappers without parameters around the product configuration of these
-  modules would let it work: the 64 engines alone are 146 MB of the 330 MB of
-  generated C++, against 2.7 MB for one compiled engine.
+* Only the engine is verilated as a hierarchical block in the HD top-level
+  build. Verilator 5.052 verilates a parameterized ``hier_block`` on its own,
+  but the final run ignores its library and compiles every instance again (an
+  open Verilator issue, "Parametrized hierarchical blocks are broken"). The
+  engine takes its tag width from the scheduler package and has no parameters.
+  The conflict record (16 instances) and the window plane (2) take the engine
+  count, which the top and the unit testbenches set, and the syndrome group
+  (8) also runs at GF(2^4) in the formal check, so all three keep their
+  parameters and are compiled per instance.
 * The 64-engine HD testbench build still takes longer than the 15 minutes
-  aimed at (figures in the README). Its test sequence compiles into one
-  coroutine of about 20 MB of C++, because Verilator inlines every register access
-  task and cannot leave a task that uses testbench variables out of line.
+  aimed at. With the engine compiled once, its generated C++ fell from 330 MB
+  to 222 MB, but on the loaded shared machine it took 38 minutes (figures in
+  the README). Its test sequence compiles into one coroutine of about 19 MB of
+  C++, because Verilator inlines every register access task and cannot leave a
+  task that uses testbench variables out of line. That file finished
+  compiling 5 minutes after the other 157 at eight jobs.
 * The engine array meets 450 MHz before placement with 86 ps of slack, on a
   path from ``i_flush`` with a 30% port budget through a conflict record. The
   top level has to check that budget.

@@ -99,7 +99,12 @@ Unit testbenches
        slot orders, the DR-2 row and column claim in neighbouring slots and
        in the same-cycle read, the DR-1 repeat, the drop on more than two
        recorded positions, the pair-1 discard, the zero half, flush; reports
-       the drop rate (DR-11)
+       the drop rate (DR-11). It stays at 16 engines because its build at 64,
+       with the syndrome store it contains, passed 4.2 GB in Verilator with
+       the engine verilated once and was ended by the out-of-memory killer,
+       while CI builds the unit testbenches six at a time beside lint and the
+       top-level tests. The top-level decoder tests run the array at 64
+       engines.
    * - ``tb_msn_hd_scheduler``
      - slot, sweep and pass order, truncation, pair existence, flywheel at
        loss, mode change, output start at the fixed offset and the block's
