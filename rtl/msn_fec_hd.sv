@@ -45,9 +45,12 @@ module msn_fec_hd
   tx_cfg_t                                        tx_shadow;
   rx_cfg_t                                        rx_active;
   rx_cfg_t                                        rx_shadow;
+  rx_cfg_t                                        rx_request;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                           rx_pending;
   logic                                           rx_apply;
+  logic                                           rx_cfg_take;
+  logic                                           rx_cfg_idle;
   logic                                           snapshot;
   logic         [     CNT_NUM-1:0][    CNT_W-1:0] snapshot_values;
   logic         [     CNT_NUM-1:0][CNT_ADD_W-1:0] cnt_add;
@@ -151,7 +154,9 @@ module msn_fec_hd
       .o_rx_shadow    (rx_shadow),
       .o_rx_pending   (rx_pending),
       .i_rx_apply     (rx_apply),
-      .i_rx_cfg_wait  (rx_cfg_wait),
+      .o_rx_request   (rx_request),
+      .i_rx_cfg_take  (rx_cfg_take),
+      .i_rx_cfg_idle  (rx_cfg_idle),
       .i_rx_state     (align_state),
       .i_rx_rotation  (align_rotation),
       .i_tx_drain     (tx_drain),
@@ -357,9 +362,11 @@ module msn_fec_hd
       .i_mode_notice  (rx_mode_change),
       .i_notice_mode  (rx_mode),
       .i_hdr_decided  (hdr_decided),
-      .i_cfg_window   (rx_active.window),
-      .i_cfg_passes   (rx_active.passes),
+      .i_cfg_window   (rx_request.window),
+      .i_cfg_passes   (rx_request.passes),
       .o_cfg_wait     (rx_cfg_wait),
+      .o_cfg_take     (rx_cfg_take),
+      .o_cfg_idle     (rx_cfg_idle),
       .o_beat_valid   (decoded_valid),
       .o_beat_data    (decoded_data),
       .o_beat         (decoded_beat),
@@ -431,6 +438,16 @@ module msn_fec_hd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_apply |-> tx_pending);
   ap_rx_apply_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_apply |-> rx_pending);
+
+  // While blocks are in the window the decoder runs on the W of RX_ACTIVE, and it waits for
+  // another W exactly while the register block holds a set for an empty window. The formatter is
+  // kept off because it splits the $past call over lines.
+  // verilog_format: off
+  ap_rx_window_in_force :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !rx_cfg_idle && $past(!rx_cfg_idle)
+                   |-> rx_cfg_wait == (rx_request.window != rx_active.window));
+  // verilog_format: on
 `endif
 
 endmodule

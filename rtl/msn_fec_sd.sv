@@ -43,6 +43,7 @@ module msn_fec_sd
   tx_cfg_t                                          tx_shadow;
   rx_cfg_t                                          rx_active;
   rx_cfg_t                                          rx_shadow;
+  rx_cfg_t                                          rx_request;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                             rx_pending;
   logic                                             rx_apply;
@@ -95,7 +96,6 @@ module msn_fec_sd
   logic         [     LATENCY_W-1:0]                block_stamp;
   logic         [     LATENCY_W-1:0]                decoded_stamp;
   logic         [     LATENCY_W-1:0]                latency;
-  logic                                             rx_cfg_wait;
   logic         [     CNT_ADD_W-1:0]                corr_ones_add;
   logic         [     CNT_ADD_W-1:0]                corr_zeros_add;
   logic                                             overrun;
@@ -148,7 +148,9 @@ module msn_fec_sd
       .o_rx_shadow    (rx_shadow),
       .o_rx_pending   (rx_pending),
       .i_rx_apply     (rx_apply),
-      .i_rx_cfg_wait  (rx_cfg_wait),
+      .o_rx_request   (rx_request),
+      .i_rx_cfg_take  (1'b1),
+      .i_rx_cfg_idle  (1'b1),
       .i_rx_state     (align_state),
       .i_rx_rotation  (align_rotation),
       .i_tx_drain     (tx_drain),
@@ -341,9 +343,6 @@ module msn_fec_sd
       .o_rx_mode      (rx_mode),
       .o_rx_mode_valid(rx_mode_valid)
   );
-
-  // The SD build has no window, so the receive set never waits.
-  assign rx_cfg_wait = 1'b0;
 
   // LOSS AT THE DECODER
   // The aligner declares a loss at the alignment word that follows a block, while the deframer

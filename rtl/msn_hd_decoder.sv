@@ -28,6 +28,8 @@ module msn_hd_decoder
     input  logic [WINDOW_W-1:0]               i_cfg_window,
     input  logic [   NUM_M-1:0][PASSES_W-1:0] i_cfg_passes,
     output logic                              o_cfg_wait,
+    output logic                              o_cfg_take,
+    output logic                              o_cfg_idle,
 
     // DECODED BLOCKS
     output logic                     o_beat_valid,
@@ -103,6 +105,8 @@ module msn_hd_decoder
       .i_cfg_window        (i_cfg_window),
       .i_cfg_passes        (i_cfg_passes),
       .o_cfg_wait          (o_cfg_wait),
+      .o_cfg_take          (o_cfg_take),
+      .o_cfg_idle          (o_cfg_idle),
       .o_ingest_valid      (ingest_valid),
       .o_ingest_slot       (ingest_slot),
       .o_ingest_entry      (ingest_entry),

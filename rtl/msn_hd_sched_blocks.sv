@@ -54,6 +54,8 @@ module msn_hd_sched_blocks
     output logic  [PASSES_W-1:0] o_passes,
     output mode_t                o_mode,
     output logic                 o_cfg_wait,
+    output logic                 o_cfg_take,  // i_cfg_window and i_cfg_passes load in this cycle
+    output logic                 o_cfg_idle,  // the window is empty and no block enters
 
     // PAIRS AND BLOCK 0
     output pair_info_t [WINDOW_MAX-1:0] o_pair_info,         // by pair k, one cycle behind the ages
@@ -281,6 +283,8 @@ module msn_hd_sched_blocks
   assign o_passes = passes_r[mode_r.m_sel];
   assign o_mode = mode_r;
   assign o_cfg_wait = i_cfg_window != window_r;
+  assign o_cfg_take = i_srst || new_window || switch || empty;
+  assign o_cfg_idle = i_srst || (empty && !new_window);
 
   // AGES
   always_ff @(posedge i_clk) begin
@@ -451,6 +455,12 @@ module msn_hd_sched_blocks
         i_since_frame,
         out_age_r
     );
+
+  // The register block makes a new W active at once when the window is idle, so no block may
+  // enter before the decoder has loaded it.
+  a_cfg_idle_stays_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_idle |=> empty)
+  else $error("block entered the window in the cycle after an idle one");
 
   a_discard_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)

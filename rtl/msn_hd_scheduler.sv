@@ -27,6 +27,8 @@ module msn_hd_scheduler
     input  logic [WINDOW_W-1:0]               i_cfg_window,
     input  logic [   NUM_M-1:0][PASSES_W-1:0] i_cfg_passes,
     output logic                              o_cfg_wait,
+    output logic                              o_cfg_take,
+    output logic                              o_cfg_idle,
 
     // INGEST
     output logic      o_ingest_valid,
@@ -160,6 +162,8 @@ module msn_hd_scheduler
       .o_passes           (passes),
       .o_mode             (mode),
       .o_cfg_wait         (o_cfg_wait),
+      .o_cfg_take         (o_cfg_take),
+      .o_cfg_idle         (o_cfg_idle),
       .o_pair_info        (pair_info),
       .o_block0_valid     (block0_valid),
       .o_block0_slot      (block0_slot),

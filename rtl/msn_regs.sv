@@ -32,7 +32,9 @@ module msn_regs
     output rx_cfg_t                                    o_rx_shadow,
     output logic                                       o_rx_pending,
     input  logic                                       i_rx_apply,
-    input  logic                                       i_rx_cfg_wait,
+    output rx_cfg_t                                    o_rx_request,
+    input  logic                                       i_rx_cfg_take,
+    input  logic                                       i_rx_cfg_idle,
     // STATUS
     input  align_state_e                               i_rx_state,
     input  logic         [             1:0]            i_rx_rotation,
@@ -138,6 +140,10 @@ module msn_regs
   rx_cfg_t                  rx_active_nxt;
   logic                     rx_pending_r;
   logic                     rx_pending_nxt;
+  rx_cfg_t                  rx_waiting_r;  // applied set held for an empty window
+  rx_cfg_t                  rx_waiting_nxt;
+  logic                     rx_wait_r;
+  logic                     rx_wait_nxt;
 
   // COMMIT AND APPLY
   logic                     tx_commit;
@@ -146,6 +152,10 @@ module msn_regs
   logic                     rx_commit;
   logic                     rx_shadow_ok;
   logic                     rx_apply;
+  logic                     rx_take;
+  logic                     rx_apply_now;
+  logic                     rx_apply_wait;
+  rx_cfg_t                  rx_in_force;
   logic    [   IRQ_NUM-1:0] irq_own_set;
   logic    [   IRQ_NUM-1:0] irq_clear;
 
@@ -207,7 +217,7 @@ module msn_regs
         read_data[4] = tx_pending_r;
         read_data[5] = rx_pending_r;
         read_data[6] = i_tx_drain;
-        read_data[7] = i_rx_cfg_wait;
+        read_data[7] = rx_wait_r;
         read_data[13:8] = i_rx_mode;
         read_data[14] = i_rx_mode_valid;
         read_data[15] = i_prbs_lock;
@@ -305,14 +315,24 @@ module msn_regs
   end
 
   // RECEIVE SHADOW, COMMIT AND APPLY
+  // The decoder loads W only at an empty window or a mode switch, so a set with another W waits
+  // in rx_waiting_r and becomes active in the cycle the decoder loads it. A set applied while
+  // the window is idle is active at once, because no block can enter before the load.
   assign rx_shadow_ok = rx_cfg_legal(rx_shadow_r.window, rx_shadow_r.passes);
   assign rx_commit = write && (i_paddr == ADDR_RX_COMMIT) && write_bits[0];
   assign rx_apply = rx_pending_r && (i_rx_apply || ctrl_r[CTRL_RX_SRST]);
+  assign rx_take = rx_wait_r && i_rx_cfg_take;
+  assign rx_in_force = rx_take ? rx_waiting_r : rx_active_r;
+  assign rx_apply_now = rx_apply && rx_shadow_ok
+      && ((BUILD_SD != 0) || i_rx_cfg_idle || (rx_shadow_r.window == rx_in_force.window));
+  assign rx_apply_wait = rx_apply && rx_shadow_ok && !rx_apply_now;
 
   always_comb begin
     rx_shadow_nxt  = rx_shadow_r;
-    rx_active_nxt  = rx_active_r;
+    rx_active_nxt  = rx_in_force;
     rx_pending_nxt = rx_pending_r;
+    rx_waiting_nxt = rx_waiting_r;
+    rx_wait_nxt    = rx_wait_r && !rx_take;
 
     if (write && (i_paddr == ADDR_RX_CFG)) begin
       rx_shadow_nxt.window = (rx_shadow_r.window & ~write_mask[RX_CFG_WINDOW_LSB+:WINDOW_W])
@@ -330,9 +350,14 @@ module msn_regs
 
     if (rx_apply) begin
       rx_pending_nxt = 1'b0;
-      if (rx_shadow_ok) begin
-        rx_active_nxt = rx_shadow_r;
-      end
+    end
+    if (rx_apply_now) begin
+      rx_active_nxt = rx_shadow_r;
+      rx_wait_nxt   = 1'b0;
+    end
+    if (rx_apply_wait) begin
+      rx_waiting_nxt = rx_shadow_r;
+      rx_wait_nxt    = 1'b1;
     end
     if (rx_commit) begin
       rx_pending_nxt = rx_shadow_ok;
@@ -345,7 +370,7 @@ module msn_regs
     irq_own_set = '0;
     irq_own_set[IRQ_TX_CFG_APPLIED] = tx_apply && tx_shadow_ok;
     irq_own_set[IRQ_TX_CFG_REJECTED] = (tx_apply || tx_commit) && !tx_shadow_ok;
-    irq_own_set[IRQ_RX_CFG_APPLIED] = rx_apply && rx_shadow_ok;
+    irq_own_set[IRQ_RX_CFG_APPLIED] = rx_apply_now || rx_take;
     irq_own_set[IRQ_RX_CFG_REJECTED] = (rx_apply || rx_commit) && !rx_shadow_ok;
 
     irq_clear = '0;
@@ -371,6 +396,8 @@ module msn_regs
       rx_shadow_r  <= RX_CFG_RESET;
       rx_active_r  <= RX_CFG_RESET;
       rx_pending_r <= 1'b0;
+      rx_waiting_r <= RX_CFG_RESET;
+      rx_wait_r    <= 1'b0;
     end else begin
       ctrl_r       <= ctrl_nxt;
       irq_status_r <= irq_status_nxt;
@@ -381,6 +408,8 @@ module msn_regs
       rx_shadow_r  <= rx_shadow_nxt;
       rx_active_r  <= rx_active_nxt;
       rx_pending_r <= rx_pending_nxt;
+      rx_waiting_r <= rx_waiting_nxt;
+      rx_wait_r    <= rx_wait_nxt;
     end
   end
 
@@ -393,6 +422,7 @@ module msn_regs
   assign o_rx_active = rx_active_r;
   assign o_rx_shadow = rx_shadow_r;
   assign o_rx_pending = rx_pending_r;
+  assign o_rx_request = rx_wait_r ? rx_waiting_r : rx_active_r;
 
   // The snapshot is taken in the access cycle, so a read of a counter that follows the
   // write already returns the new snapshot.
@@ -444,6 +474,27 @@ module msn_regs
     $past(i_rst_n) && rx_active_r != $past(rx_active_r)
         |-> rx_cfg_legal(rx_active_r.window, rx_active_r.passes))
   else $error("illegal receive configuration applied");
+
+  rx_active_source_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && rx_active_r != $past(rx_active_r) |-> $past(rx_apply_now || rx_take))
+  else $error("receive active set changed without an apply or a decoder load");
+
+  if (BUILD_SD != 0) begin : g_sd_no_wait
+    rx_wait_sd_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !rx_wait_r)
+    else $error("receive set waiting in the SD build");
+  end
+
+  rx_wait_other_window_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rx_wait_r |-> rx_waiting_r.window != rx_active_r.window
+        && rx_cfg_legal(rx_waiting_r.window, rx_waiting_r.passes))
+  else $error("waiting receive set keeps the active W or is illegal");
+
+  rx_take_idle_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_cfg_idle |-> i_rx_cfg_take)
+  else $error("decoder idle without loading its configuration");
 `endif
   // verilog_format: on
 

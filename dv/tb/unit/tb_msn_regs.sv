@@ -120,7 +120,9 @@ module tb_msn_regs;
   rx_cfg_t rx_shadow[2];
   logic rx_pending[2];
   logic rx_apply;
-  logic rx_cfg_wait;
+  rx_cfg_t rx_request[2];
+  logic rx_cfg_take;
+  logic rx_cfg_idle;
   align_state_e rx_state;
   logic [1:0] rx_rotation;
   logic tx_drain;
@@ -174,7 +176,9 @@ module tb_msn_regs;
         .o_rx_shadow    (rx_shadow[d]),
         .o_rx_pending   (rx_pending[d]),
         .i_rx_apply     (rx_apply),
-        .i_rx_cfg_wait  (rx_cfg_wait),
+        .o_rx_request   (rx_request[d]),
+        .i_rx_cfg_take  (rx_cfg_take),
+        .i_rx_cfg_idle  (rx_cfg_idle),
         .i_rx_state     (rx_state),
         .i_rx_rotation  (rx_rotation),
         .i_tx_drain     (tx_drain),
@@ -361,7 +365,7 @@ module tb_msn_regs;
     value[4] = tx_pend;
     value[5] = rx_pend;
     value[6] = tx_drain;
-    value[7] = rx_cfg_wait;
+    value[7] = 1'b0;
     value[13:8] = rx_mode;
     value[14] = rx_mode_valid;
     value[15] = prbs_lock;
@@ -373,7 +377,6 @@ module tb_msn_regs;
     rx_state = align_state_e'(2'($urandom));
     rx_rotation = 2'($urandom);
     tx_drain = 1'($urandom);
-    rx_cfg_wait = 1'($urandom);
     tx_line_mode = mode_t'(6'($urandom));
     rx_mode = mode_t'(6'($urandom));
     rx_mode_valid = 1'($urandom);
@@ -947,6 +950,36 @@ module tb_msn_regs;
     check_read(A_IRQ_STATUS, 32'h4, 2);
     clear_irq();
 
+    // another W waits in the HD build until the decoder loads it, and applies at once in SD
+    rx_cfg_take = 1'b0;
+    rx_cfg_idle = 1'b0;
+    write_reg(A_RX_CFG, 32'h0000_5107);
+    write_reg(A_RX_COMMIT, 32'h1);
+    pulse(rx_apply);
+    check_read(A_RX_COMMIT, 32'h0, 2);
+    check_read_each(A_RX_ACTIVE, '{32'h0000_3106, 32'h0000_5107});
+    check_read_each(A_IRQ_STATUS, '{32'h0, 32'h4});
+    check_read_each(A_STATUS, '{status_expected(1'b0, 1'b0) | 32'h80, status_expected(1'b0, 1'b0)});
+    for (int d = 0; d < 2; d++) begin
+      if (rx_request[d] !== rx_set(32'h0000_5107, 32'h0002_1111)) begin
+        $fatal(1, "build %0d receive set offered to the decoder %h", d, rx_request[d]);
+      end
+    end
+    pulse(rx_cfg_take);
+    check_read(A_RX_ACTIVE, 32'h0000_5107, 2);
+    check_read(A_RX_PASSES_ACTIVE, 32'h0002_1111, 2);
+    check_read(A_IRQ_STATUS, 32'h4, 2);
+    check_read(A_STATUS, status_expected(1'b0, 1'b0), 2);
+    clear_irq();
+    rx_cfg_idle = 1'b1;
+    rx_cfg_take = 1'b1;
+    write_reg(A_RX_CFG, 32'h0000_3106);
+    write_reg(A_RX_COMMIT, 32'h1);
+    pulse(rx_apply);
+    check_read(A_RX_ACTIVE, 32'h0000_3106, 2);
+    check_read(A_IRQ_STATUS, 32'h4, 2);
+    clear_irq();
+
     // random configurations against the limit
     for (int d = 0; d < 2; d++) begin
       active_cfg[d] = 32'h0000_3106;
@@ -1188,7 +1221,8 @@ module tb_msn_regs;
     rx_state = ALIGN_HUNT;
     rx_rotation = '0;
     tx_drain = 1'b0;
-    rx_cfg_wait = 1'b0;
+    rx_cfg_take = 1'b1;
+    rx_cfg_idle = 1'b1;
     tx_line_mode = MODE_RESET;
     rx_mode = mode_t'(6'h0);
     rx_mode_valid = 1'b0;
