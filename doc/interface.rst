@@ -1211,10 +1211,24 @@ A receive configuration is valid when
 ``passes(m) * (W - 1) * 1280 <= E * m`` for all five m and every passes value
 is at least 1. The check runs at ``RX_COMMIT``. A configuration that fails is
 rejected with ``IRQ_STATUS.RX_CFG_REJECTED``, and the active configuration
-stays. Passes apply at the next receive frame boundary. When a commit changes
-W, W and all five passes values are held and applied together once the window
-is empty, after a drain, a loss or a reset, and the old pair of settings stays
-active until then. ``STATUS.RX_CFG_WAIT`` shows the wait.
+stays.
+
+A set with the W in force applies at the next receive frame boundary, and its
+passes take effect from the next period. A set that changes W is taken at that
+boundary but waits until the window is empty, which happens at a receive
+mode change (see Schedule), after a loss or at an RX soft reset. A window that
+holds no block at the boundary takes the set there without a wait, and a block
+that enters in the cycle of the boundary counts as held. During the wait:
+
+* the whole old set stays active, with its ``TOL`` and ``PRBS_CHK_EN``, and
+  ``RX_ACTIVE`` and ``RX_PASSES_ACTIVE`` read it;
+* ``STATUS.RX_CFG_WAIT`` is set, and ``STATUS.RX_COMMIT_PENDING`` reads 0
+  unless a later commit is pending;
+* a later commit replaces the waiting set at its own boundary. If its W is
+  the W in force, it becomes active there and the wait ends.
+
+The waiting set becomes active, and ``IRQ_STATUS.RX_CFG_APPLIED`` is set, in
+the cycle in which the decoder loads its W and passes.
 
 Schedule
 ~~~~~~~~
@@ -1526,7 +1540,8 @@ The SD build has no decoding window. ``RX_CFG.WINDOW`` and ``RX_PASSES`` keep
 what is written and read back as in the HD build, but they have no effect. A
 receive set is checked only against the ranges of the configuration limit
 (``WINDOW`` from 5 to 8 and every passes value at least 1), because the SD
-build has no engine count. ``STATUS.RX_CFG_WAIT`` and ``CNT_DECODE_DROP`` read
+build has no engine count. A set that changes W applies at its frame boundary
+like any other, so ``STATUS.RX_CFG_WAIT`` and ``CNT_DECODE_DROP`` read
 0. ``CNT_SD_OVERRUN`` and ``IRQ_STATUS.SD_OVERRUN`` are driven only in the SD
 build, and there ``STATUS.TX_MODE`` reads the SD mode (1) from reset.
 
@@ -1536,11 +1551,26 @@ Shadow and commit
 ``TX_CFG`` and ``TX_OH_USER`` are the transmit shadow set, and ``RX_CFG``
 and ``RX_PASSES`` the receive shadow set. A write of 1 to a commit register
 marks the set pending. The transmitter applies its pending set at its next
-frame boundary (the start of a frame header), and the receiver at its next
-frame boundary (a frame start in the receive stream, or at once when not in
-sync). A direction held in soft reset applies its set in the cycle after the
-commit write, so the active set reads back changed from the second cycle
-after the write. Applying sets ``IRQ_STATUS.TX_CFG_APPLIED`` or ``RX_CFG_APPLIED``.
+frame boundary, and the receiver at its next frame boundary (a frame start in
+the receive stream, or at once when not in sync). A receive set that changes W
+then waits for an empty window as given under Configuration limit. A direction
+held in soft reset applies its set in the cycle after the commit write, so the
+active set reads back changed from the second cycle after the write. Applying
+sets ``IRQ_STATUS.TX_CFG_APPLIED`` or ``RX_CFG_APPLIED``. ``TX_ACTIVE``,
+``RX_ACTIVE`` and ``RX_PASSES_ACTIVE`` read the set in force.
+
+The transmit boundary is defined by the frame counter. Let F(n) be the cycle
+in which ``CNT_TX_FRAMES`` counts frame n, so that a ``CNT_SNAPSHOT`` written
+in F(n) reads the count without frame n and one written in F(n) + 1 includes
+it. The transmit boundary of frame n is cycle F(n) - 1. A transmit commit
+whose APB access phase is in cycle c applies from the first frame n with
+c < F(n) - 1, which is the first frame counted two or more cycles after the
+access phase. A commit in the boundary cycle of frame n therefore reaches
+frame n + 1. The rule also holds while the line port holds the transmitter
+back. A commit made during a drain is held as given under Mode change and then
+follows the same rule. The line port does not give the boundary, because the
+delay from the count to the first line word of a frame depends on the fill of
+the encoder and the gearbox.
 
 A transmit set whose mode is invalid, or an SD mode in the HD build (an HD
 mode in the SD build), is rejected at the commit: ``TX_CFG_REJECTED`` is set,
@@ -1569,6 +1599,11 @@ Where a software access and a hardware update meet:
    * - commit write in the cycle the set is applied
      - the commit stays pending and the shadow is applied again at the next
        boundary
+   * - transmit commit in the boundary cycle F(n) - 1 of frame n
+     - frame n keeps the old set and frame n + 1 is the first with the new
+       one
+   * - receive commit while another set waits for an empty window
+     - the later set replaces the waiting one when it applies
    * - ``CNT_SNAPSHOT`` in a cycle in which a counter increments
      - the snapshot holds the value before the increment; the increment is
        kept in the live counter

@@ -233,7 +233,10 @@ module msn_frame_builder
   assign issue_block = run && state_r == FRAME_BLOCK && credit_ok && words_needed <= words_ready;
   assign pops = issue_block ? words_needed : '0;
   assign o_pop = prbs_frame_r ? '0 : pops;
-  assign o_cfg_apply = run && state_r == FRAME_APPLY && i_cfg_pending && !o_drain;
+  // A set pending in the cycle before the header issues reaches that frame, so the apply stays
+  // open while the header waits for credit.
+  assign o_cfg_apply = run && (state_r == FRAME_APPLY || (state_r == FRAME_HEADER && !credit_ok))
+      && i_cfg_pending && !o_drain;
   assign o_frame_start = issue_header;
 
   // WORDS ENTERING THE WINDOW
@@ -527,7 +530,14 @@ module msn_frame_builder
 
   a_apply_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-                   o_cfg_apply |-> state_r == FRAME_APPLY && !o_drain);
+                   o_cfg_apply |-> (state_r == FRAME_APPLY || state_r == FRAME_HEADER) && !issue_header
+                   && !o_drain);
+
+  // verilog_format: off
+  a_apply_before_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+                   issue_header |-> $past(o_cfg_apply || !i_cfg_pending || o_drain));
+  // verilog_format: on
 `endif
 
 endmodule

@@ -658,12 +658,12 @@ task automatic test_rst_loopback();
 endtask
 
 // TEST: TX_COMMIT_EDGE
-// A transmit commit written one cycle before a frame boundary, in its cycle and one cycle
-// after it. The boundary is the cycle in which CNT_TX_FRAMES counts the frame, found by
-// snapshots, which hold the count from before an increment in their own cycle. At m = 256 ten
-// frames take exactly 513 cycles of a full-rate line, so the boundary is searched one snapshot
-// per ten frames and then repeats. A commit before the boundary cycle reaches that frame, and a
-// commit in it or after it reaches the next one.
+// A transmit commit written one cycle before the transmit boundary of a frame, in its cycle and
+// one cycle after it. The boundary is the cycle before the one in which CNT_TX_FRAMES counts the
+// frame. The count cycle is found by snapshots, which hold the count from before an increment in
+// their own cycle. At m = 256 ten frames take exactly 513 cycles of a full-rate line, so the
+// count cycle is searched one snapshot per ten frames and then repeats. A commit before the
+// boundary cycle reaches that frame, and a commit in it or after it reaches the next one.
 task automatic test_tx_commit_edge();
   localparam int STRIDE_FRAMES = 10;
   localparam int STRIDE_CYCLES = 513;
@@ -672,6 +672,7 @@ task automatic test_tx_commit_edge();
   longint unsigned        frames;
   longint unsigned        base_count;
   longint                 anchor;
+  longint                 count_edge;
   longint                 boundary;
   longint                 target;
   int                     low;
@@ -715,19 +716,20 @@ task automatic test_tx_commit_edge();
           base_count + longint'(stride) * STRIDE_FRAMES
       );
   end
-  boundary = anchor + longint'(low);
+  count_edge = anchor + longint'(low);
+  boundary   = count_edge - 1;
 
-  // the boundary repeats every ten frames: the count moves in its cycle and not before
+  // the count cycle repeats every ten frames: the count moves in its cycle and not before
   stride++;
-  tx_snapshot_at(boundary + longint'(stride) * STRIDE_CYCLES, frames);
+  tx_snapshot_at(count_edge + longint'(stride) * STRIDE_CYCLES, frames);
   if (frames != base_count + longint'(stride) * STRIDE_FRAMES)
-    $fatal(1, "CNT_TX_FRAMES %0d in the boundary cycle of stride %0d", frames, stride);
+    $fatal(1, "CNT_TX_FRAMES %0d in the count cycle of stride %0d", frames, stride);
   stride++;
-  tx_snapshot_at(boundary + longint'(stride) * STRIDE_CYCLES + 1, frames);
+  tx_snapshot_at(count_edge + longint'(stride) * STRIDE_CYCLES + 1, frames);
   if (frames != base_count + longint'(stride) * STRIDE_FRAMES + 1)
-    $fatal(1, "CNT_TX_FRAMES %0d one cycle after the boundary of stride %0d", frames, stride);
-  $display("tx_commit_edge: frame boundary at edge %0d, then every %0d cycles", boundary,
-           STRIDE_CYCLES);
+    $fatal(1, "CNT_TX_FRAMES %0d one cycle after the count cycle of stride %0d", frames, stride);
+  $display("tx_commit_edge: frame counted at edge %0d, boundary at %0d, then every %0d cycles",
+           count_edge, boundary, STRIDE_CYCLES);
 
   // commits around the boundary
   base     = segment_first_frame();
