@@ -58,8 +58,6 @@ Not built or not run yet
   Verilator run of the same harness, because every solver tried stalled at
   step 3 or 4 on the recomputation. No FIFO has a proof of nothing lost or
   duplicated.
-* The engine array, the scheduler and the SD decoder units have no rows in
-  the mutant table yet.
 
 Failing tests
 -------------
@@ -94,18 +92,36 @@ These fail on the SD build:
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 34 rows. Rows whose lines only moved keep
-their text with the new line number, and M13 follows the deframer gearbox
-line that is now written per bit plane. Five rows survive, and each changes a
-reset value or a default that no port can show.
+``dv/mutants/mutants.tsv`` holds 52 rows over 18 units. Rows whose lines only
+moved keep their text with the new line number, and M13 follows the deframer
+gearbox line that is now written per bit plane. M45, a scheduler row that
+inverted the condition of a parameter check, left the table because it no
+longer builds (the simulation builds now stop when a parameter check fires),
+and M55 was drawn in its place. Later draws leave parameter checks out.
 
 * M21 and M22 (deframer) are waived as equivalent, with the reason in the
   table.
-* M08 (ingress ``fetch_first_r``), M20 (aligner ``check_en_r2``) and M31
-  (PRBS31 checker ``check_enable_r``) are equivalent by argument (M08 and M20
-  also by a lockstep simulation of the original against the mutant), but not
-  proved with eqy. They are listed here and in the table's resolution column
-  and do not fail the run.
+* M47 (SD encoder) changes only the condition of a parameter check that fires
+  in neither form. It is proved equivalent by ``dv/mutants/eqy/M47.eqy``,
+  which ``make mutants`` runs whenever the row survives.
+* M08 (ingress ``fetch_first_r``), M20 (aligner ``check_en_r2``), M31
+  (PRBS31 checker ``check_enable_r``) and M52 (SD decoder schedule
+  ``old_valid_r``) each change a reset value that no port can show. They are
+  equivalent by argument (M08 and M20 also by a lockstep simulation of the
+  original against the mutant), with the argument in the table. eqy cannot
+  prove them, because it cuts the design at the registers it matches and
+  starts every register from an arbitrary value, so a register whose next
+  value differs only in reset is never equivalent. A proof from reset needs a
+  sequential miter in SymbiYosys, which has not been written. These rows are
+  listed here and in the table's resolution column and do not fail the run.
+* M40 and M41 (engine array) are committed but have not finished a run, so
+  their verdict is open. M39 of the same unit is killed.
+
+``make mutants`` has not been timed on the whole table at eight jobs. Run row
+by row with ``dv/mutants/run_mutants.py --only`` on a machine shared with
+other builds, the 49 rows that finished took 154 minutes in total, an engine
+array row with the flat engines 41 minutes, and the eqy proof of M47 26
+minutes of processor time.
 
 Weaknesses
 ----------

@@ -710,12 +710,19 @@ simulation only (``tb_msn_tx_ingress``, ``rx_loopback*``).
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds the planted faults, drawn once with
-``shuf`` by ``draw_mutants.py`` over the units and their lines, half in
-control logic. Each row gives the old text, the new text and the test that
-must catch it. ``make mutants`` applies each to a copy of the RTL and runs
-that test. A survivor fails the target unless it is waived with a reason in
-the table (at most two).
+``dv/mutants/mutants.tsv`` holds the planted faults, drawn with ``shuf`` by
+``draw_mutants.py`` over the units and their lines, half in control logic,
+with assertions and parameter checks left out. Each row gives the old text,
+the new text and the test that must catch it. ``make mutants`` copies
+``rtl/``, ``dv/`` and the Makefile for each row, applies the fault to the
+copy and makes there the target that ``make test`` makes for that test, so
+the file list, the model vectors, the seeds and the hierarchical blocks are
+the same. A row is killed only when the testbench fails a check, an
+assertion or its cycle watchdog. A build error, a line that no longer
+matches or a wall-clock time-out fails the target and is never a kill. A
+survivor fails the target unless an eqy proof named in its resolution
+passes, or it is waived with a reason (at most two) or listed as a known
+issue.
 
 Cover points
 ------------
