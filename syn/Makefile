@@ -12,10 +12,12 @@ BLOCKS ?= msn_regs msn_perf_mon msn_tx_gearbox msn_rx_aligner msn_hd_engine
 # BLACK BOXES
 # A module listed for a unit is synthesized once as a unit of its own and kept as a black box
 # in the parent. The parent is timed with the black box netlists linked in, so every path
-# through their ports is checked.
+# through their ports is checked. A black box may have black boxes of its own.
 BLACKBOXES_msn_hd_engine_array := msn_hd_engine msn_hd_conflict_record
 BLACKBOXES_msn_hd_syndrome_store := msn_hd_synd_group
 BLACKBOXES_msn_hd_window := msn_hd_window_plane msn_hd_window_band msn_hd_window_out
+BLACKBOXES_msn_hd_window_plane := msn_hd_window_bank
+BLACKBOXES_msn_hd_window_band := msn_hd_window_band_row
 BLACKBOXES_msn_sd_decoder := msn_sd_engine msn_sd_dec_buffers msn_sd_dec_output
 # The SD engine is about 483,000 generic cells, so each of its stages is a black box.
 BLACKBOXES_msn_sd_engine := msn_sd_eng_select msn_sd_eng_syndrome msn_sd_eng_algebra msn_sd_eng_metric \
@@ -25,24 +27,33 @@ BLACKBOXES_msn_sd_engine := msn_sd_eng_select msn_sd_eng_syndrome msn_sd_eng_alg
 # The model keeps the delay from each port to the registers and the combinational arcs.
 MODELS_msn_hd_engine_array := msn_hd_engine
 MODELS_msn_hd_syndrome_store := msn_hd_synd_group
+MODELS_msn_hd_window_plane := msn_hd_window_bank
+MODELS_msn_hd_window_band := msn_hd_window_band_row
 MODELS_msn_sd_decoder := msn_sd_engine
 MODELS_msn_sd_engine := msn_sd_eng_algebra
-ALL_MODELS := $(foreach unit,$(HD_UNITS) $(SD_UNITS),$(MODELS_$(unit)))
+# Netlists and models that the timing run of a unit links, through every level of black boxes.
+box_netlists = $(foreach box,$(filter-out $(MODELS_$(1)),$(BLACKBOXES_$(1))),$(box) $(call box_netlists,$(box)))
+box_models = $(MODELS_$(1)) \
+  $(foreach box,$(filter-out $(MODELS_$(1)),$(BLACKBOXES_$(1))),$(call box_models,$(box)))
+box_units = $(foreach box,$(BLACKBOXES_$(1)),$(box) $(call box_units,$(box)))
+TOP_UNITS := $(HD_UNITS) $(SD_UNITS)
+ALL_BOXES := $(sort $(foreach unit,$(TOP_UNITS),$(call box_units,$(unit))))
+ALL_MODELS := $(sort $(foreach unit,$(TOP_UNITS) $(ALL_BOXES),$(MODELS_$(unit))))
 # SAT-based resource sharing ran for over ten minutes on the array shell without finishing,
 # so the large units and their black boxes are synthesized flat without it. The whole syndrome
-# store ran out of 8 GB in the coarse passes, so each group of index units is a black box.
-# They keep the ABC speed script. The area script ran out of 8 GB in ABC on a store group and on
-# the window output unit, whose Yosys steps need about 1.3 GB before mapping.
+# store ran out of 8 GB in the coarse passes, so each group of index units is a black box. The
+# window plane and band repeat a bank or a row 1,024 and 64 times, and these are black boxes, so
+# ABC maps each of them once. They keep the ABC speed script. The area script ran out of 8 GB in
+# ABC on a store group and on the window output unit.
 FLAT_ARGS := SYNTH_HIERARCHICAL=0 SYNTH_ARGS="-noabc -noshare"
-$(foreach unit,$(HD_UNITS) $(SD_UNITS) msn_hd_synd_group msn_hd_window_plane msn_hd_window_band \
-  msn_hd_window_out msn_sd_dec_buffers msn_sd_dec_output,$(eval FLOW_ARGS_$(unit) := $(FLAT_ARGS)))
+$(foreach unit,$(TOP_UNITS) $(filter-out msn_hd_engine msn_hd_conflict_record msn_sd_engine,$(ALL_BOXES)), \
+  $(eval FLOW_ARGS_$(unit) := $(FLAT_ARGS)))
 # The register block has over 1,300 ports, more than the pin slots of a die at 50% use.
 PNR_ARGS_msn_regs := CORE_UTILIZATION=30
 $(foreach unit,$(SD_UNITS) $(BLACKBOXES_msn_sd_decoder) $(BLACKBOXES_msn_sd_engine), \
   $(eval FILE_LIST_$(unit) := rtl/msn_fec_sd.f))
 $(foreach unit,$(BLACKBOXES_msn_sd_engine),$(eval FLOW_ARGS_$(unit) := $(FLAT_ARGS)))
-ALL_UNITS := $(sort $(UNITS) $(HD_UNITS) $(SD_UNITS) \
-  $(foreach unit,$(HD_UNITS) $(SD_UNITS),$(BLACKBOXES_$(unit))))
+ALL_UNITS := $(sort $(UNITS) $(TOP_UNITS) $(ALL_BOXES))
 
 WORK ?= $(PROJECT_ROOT)/build/syn
 
@@ -74,9 +85,9 @@ $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(ALL_UNITS))): $(WORK)/%/timing.rp
 	perl -0pe 's/ #\(\n(\s*\.\w+\(\d+\x27b[01]+\),?\n)+\s*\)/ /g' \
 	  $(WORK)/$*/results/asap7/$*/base/1_2_yosys.v > $(WORK)/$*/netlist.v
 	DESIGN_NAME=$* STA_LIBS="$(STA_LIBS)" SDC_FILE=$(PROJECT_ROOT)/syn/constraint.sdc \
-	  STA_NETLIST="$(foreach unit,$(filter-out $(MODELS_$*),$(BLACKBOXES_$*)) $*,$(WORK)/$(unit)/netlist.v)" \
-	  STA_MODELS="$(foreach unit,$(MODELS_$*),$(WORK)/$(unit)/model.lib)" \
-	  STA_MODEL_REPORTS="$(foreach unit,$(MODELS_$*),$(WORK)/$(unit)/timing.rpt)" \
+	  STA_NETLIST="$(foreach unit,$(sort $(call box_netlists,$*)) $*,$(WORK)/$(unit)/netlist.v)" \
+	  STA_MODELS="$(foreach unit,$(sort $(call box_models,$*)),$(WORK)/$(unit)/model.lib)" \
+	  STA_MODEL_REPORTS="$(foreach unit,$(sort $(call box_models,$*)),$(WORK)/$(unit)/timing.rpt)" \
 	  STA_MODEL_OUT="$(if $(filter $*,$(ALL_MODELS)),$(WORK)/$*/model.lib)" \
 	  sta -no_init -exit sta.tcl 2>&1 | grep -v "^Warning" > $@.tmp
 	grep -q "^SUMMARY" $@.tmp

@@ -32,9 +32,12 @@ if { [get_ports -quiet i_rst_n] ne "" } {
   set_false_path -from [get_ports i_rst_n]
 }
 
-# A unit without a clock sits between registers of its parent, so its ports take no
-# budget here. The parent links its netlist and times those paths end to end.
-if { [get_ports -quiet i_clk] eq "" } {
+# A unit with no clock, or with no registers and no timing models, sits between registers of
+# its parent, so its ports take no budget here. The parent links its netlist and times those
+# paths end to end. The conflict record has a clock port for its assertions only.
+set combinational [expr { [llength [all_registers -edge_triggered -cells]] == 0 \
+  && [dict size $model_counts] == 0 }]
+if { [get_ports -quiet i_clk] eq "" || $combinational } {
   set_input_delay 0 -clock core_clock [all_inputs]
   set_output_delay 0 -clock core_clock [all_outputs]
 }
