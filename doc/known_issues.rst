@@ -27,16 +27,26 @@ Not built or not run yet
   applied before sync, and the sets one pass and one block above it are
   rejected under traffic. A set rejected before sync, which the 16-engine
   form checked, is no longer tested.
-* The syndrome store, the window and the SD decoder have no synthesis
+* The syndrome store and the window have no synthesis
   figures at product size, and the full HD top has not been synthesized. One
   group of 64 index units of the store ran out of 8 GB in ABC with the area
   script and did not finish in 40 minutes with the speed script. The window
   plane needed more than 10 GB in Yosys and ABC together and was stopped, the
   window output unit ran out of 8 GB in ABC with the area script, and the
-  band was stopped in ABC. The SD units have not run. The engine
+  band was stopped in ABC. The engine
   array has not been rerun through ``make synth`` since the conflict record
   changed. Its figures are from a hand-timed run with the engine as an
   OpenSTA timing model.
+* The SD units have figures from ``make synth UNITS="msn_sd_engine
+  msn_sd_decoder"`` (table in the README), with the engine built from its
+  five stage modules. The engine meets 450 MHz before placement with 667 ps of
+  slack. The buffers (-2,732 ps), the output unit (-764 ps) and the decoder
+  (-18,120 ps) miss it, each on one cell that drives a net to every macro of
+  a RAM wrapper, because ABC sizes buffers without the loads of macro pins or
+  of a black box. OpenROAD ``repair_design`` without placement, run by hand on
+  the output unit, resized that buffer and left 497 ps. The buffers and the
+  decoder have not been repaired or rechecked, and the SD encoder has not been
+  synthesized.
 * ``make pnr`` has run on ``msn_regs`` only. The other blocks in its list
   (``msn_perf_mon``, ``msn_tx_gearbox``, ``msn_rx_aligner``, ``msn_hd_engine``)
   have not been laid out, and the gate-level test of a synthesized netlist has

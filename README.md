@@ -295,8 +295,6 @@ are pessimistic.
 | `msn_hd_window_band` | none | | | | | not completed: stopped in ABC | over 3 min | over 6 GB |
 | `msn_hd_window_out` | none | | | | | not completed: ABC out of 8 GB | 5.1 min | 8.4 GB |
 | `msn_hd_window` | `msn_hd_window_plane`, `msn_hd_window_band`, `msn_hd_window_out` | | | 2,368 (RTL) | | not run, waits for its black boxes | | |
-| `msn_sd_engine` | none | | | | | not run | | |
-| `msn_sd_decoder` | `msn_sd_engine` (model), `msn_sd_dec_buffers`, `msn_sd_dec_output` | | | | | not run | | |
 
 Notes on these units:
 
@@ -334,8 +332,64 @@ Notes on these units:
   bits, 40 macros each) and the two flip planes (1,024 banks of 36 x 64 bits
   each, one macro per bank). The stored syndromes, the band and the valid bits
   are flops.
-- The SD engine (about 483,000 generic cells) and the SD decoder have not been
-  synthesized.
+
+### SD units
+
+The SD units run by name, with `make synth UNITS="msn_sd_engine msn_sd_decoder msn_sd_encoder"`
+(the list `SD_UNITS`), and read the SD file list. Like the large HD units they
+and their black boxes are synthesized flat without sharing and keep the ABC
+speed script. The engine is about 483,000 generic cells, so it is built from
+its five stage modules as black boxes (`BLACKBOXES_msn_sd_engine`), and its 16
+algebra units are linked as the timing model of one algebra netlist. The engine
+was not tried in one piece. The decoder links the buffer and output netlists
+and takes its 16 engines as the engine model.
+
+The rows below come from the `timing.rpt` rule of `make synth`, run one unit
+at a time with a 4 GB address-space limit on a machine with a load of 20 to 30
+on 8 cores, so the times are pessimistic.
+
+| Unit | Black boxes | Cells | Flops | Macros | Worst slack (ps) | Worst path | Levels | Register to register (ps) | Yosys time | Yosys peak memory |
+|---|---|---:|---:|---:|---:|---|---:|---:|---:|---:|
+| `msn_sd_eng_select` | none | 33,810 | 2,580 | 0 | 858 | `i_mag` to `level1_r` | 20 | 1,166 | 7.3 min | 2.1 GB |
+| `msn_sd_eng_syndrome` | none | 6,228 | 417 | 0 | 962 | `i_lrp` to `o_synd1` register | 13 | 1,918 | 0.4 min | 0.2 GB |
+| `msn_sd_eng_algebra` | none | 1,715 | 45 | 0 | 372 | `i_synd1` to `inv_cube_r` | 25 | 1,138 | 0.2 min | 0.2 GB |
+| `msn_sd_eng_metric` | none | 42,552 | 861 | 0 | 810 | `i_lrp` to `term_undo_r` | 17 | 1,367 | 4.8 min | 0.5 GB |
+| `msn_sd_eng_extrinsic` | none | 172,316 | 8,576 | 0 | 794 | `i_lrp` to `mask_r` | 16 | 1,385 | 33 min | 1.5 GB |
+| `msn_sd_engine` | the five stages, `msn_sd_eng_algebra` (model) | 340,151 | 31,343 | 0 | 667 | `i_half` to `soft_r` | 18 | 938 | 3.0 min | 0.8 GB |
+| `msn_sd_dec_buffers` | none | 623,442 | 32,775 | 512 | -2,732 | `i_read_rows` to macro read address | 4 | 1,640 | 39 min | 2.2 GB |
+| `msn_sd_dec_output` | none | 140,737 | 11,644 | 128 | -764 | `write_slot_r` to `write_slot_r` | 6 | -764 | 11 min | 1.1 GB |
+| `msn_sd_decoder` | `msn_sd_engine` (model), `msn_sd_dec_buffers`, `msn_sd_dec_output` | 6,208,202 | 546,386 | 640 | -18,120 | `i_srst` to `u_buffers/read_valid_r` | 3 | -17,451 | 0.2 min | 0.2 GB |
+| `msn_sd_encoder` | none | | | | | not run | | | | |
+
+Notes on these units:
+
+- Cells and flops of the engine include its stage netlists and 16 algebra
+  units. The engine shell alone has 57,805 cells and 18,189 flops, most of
+  them the delay line that carries R from stage 1 to stage 13. Its Yosys time
+  and memory are those of the shell. The five stage runs add about 46 minutes.
+- A stage run on its own gives its inputs the 30% port budget, although every
+  stage input comes from a register, in some cases through the absolute value
+  of R in the shell. The engine row times these paths end to end. Its worst
+  register-to-register path runs from the base syndrome registers into the
+  cube inverse of an algebra unit, and its worst path overall is the
+  half-iteration input, with its port budget, into the soft input registers.
+- The buffer, output and decoder units fail before placement, each on a
+  single cell that drives one net to every macro of a RAM wrapper, because
+  ABC sizes buffers without the loads of macro pins (5 fF each) or of a black
+  box. In the buffers an AO21x1 drives a read address bit of 128 macros
+  (640 fF). In the output unit the write slot register drives the top write
+  address bit of all 128 output buffer macros through one BUFx2 (137 loads,
+  645 fF). In the decoder the gated read valid of the buffers is one AND3x1
+  that drives the read enable of all 512 buffer macros and a register
+  (513 loads, 2.56 pF). OpenROAD `repair_design` on the output netlist,
+  without placement, resized that buffer and left a worst slack of 497 ps, at
+  `read_beat_r`. That run was made by hand and is not part of `make synth`,
+  and the buffers and the decoder have not had it. The register-to-register
+  paths of the buffers meet the period with 1,640 ps.
+- Cells and flops of the decoder include its 16 engines, the buffers and the
+  output unit. The shell alone has 1,607 cells and 479 flops.
+- The SD encoder has not been synthesized. Its run was started after the
+  decoder and had not finished at the end of the session.
 
 ## Notes
 
