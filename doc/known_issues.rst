@@ -38,15 +38,15 @@ Not built or not run yet
   changed. Its figures are from a hand-timed run with the engine as an
   OpenSTA timing model.
 * The SD units have figures from ``make synth UNITS="msn_sd_engine
-  msn_sd_decoder"`` (table in the README), with the engine built from its
-  five stage modules. The engine meets 450 MHz before placement with 667 ps of
-  slack. The buffers (-2,732 ps), the output unit (-764 ps) and the decoder
-  (-18,120 ps) miss it, each on one cell that drives a net to every macro of
-  a RAM wrapper, because ABC sizes buffers without the loads of macro pins or
-  of a black box. OpenROAD ``repair_design`` without placement, run by hand on
-  the output unit, resized that buffer and left 497 ps. The buffers and the
-  decoder have not been repaired or rechecked, and the SD encoder has not been
-  synthesized.
+  msn_sd_decoder msn_sd_encoder"`` (table in the README), with the engine
+  built from its five stage modules. The engine and the encoder meet 450 MHz
+  before placement with 667 ps and 631 ps of slack. The buffers (-2,732 ps),
+  the output unit (-764 ps) and the decoder (-18,120 ps) miss it, each on one
+  cell that drives a net to every macro of a RAM wrapper, because ABC sizes
+  buffers without the loads of macro pins or of a black box. OpenROAD
+  ``repair_design`` without placement, run by hand on the output unit,
+  resized that buffer and left 497 ps. The buffers and the decoder have not
+  been repaired or rechecked.
 * ``make pnr`` has run on ``msn_regs`` only. The other blocks in its list
   (``msn_perf_mon``, ``msn_tx_gearbox``, ``msn_rx_aligner``, ``msn_hd_engine``)
   have not been laid out, and the gate-level test of a synthesized netlist has

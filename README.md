@@ -359,7 +359,7 @@ on 8 cores, so the times are pessimistic.
 | `msn_sd_dec_buffers` | none | 623,442 | 32,775 | 512 | -2,732 | `i_read_rows` to macro read address | 4 | 1,640 | 39 min | 2.2 GB |
 | `msn_sd_dec_output` | none | 140,737 | 11,644 | 128 | -764 | `write_slot_r` to `write_slot_r` | 6 | -764 | 11 min | 1.1 GB |
 | `msn_sd_decoder` | `msn_sd_engine` (model), `msn_sd_dec_buffers`, `msn_sd_dec_output` | 6,208,202 | 546,386 | 640 | -18,120 | `i_srst` to `u_buffers/read_valid_r` | 3 | -17,451 | 0.2 min | 0.2 GB |
-| `msn_sd_encoder` | none | | | | | not run | | | | |
+| `msn_sd_encoder` | none | 92,709 | 12,897 | 0 | 631 | `i_coded_ready` to `o_beat_ready` | 6 | 1,609 | 4.8 min | 0.4 GB |
 
 Notes on these units:
 
@@ -385,11 +385,13 @@ Notes on these units:
   without placement, resized that buffer and left a worst slack of 497 ps, at
   `read_beat_r`. That run was made by hand and is not part of `make synth`,
   and the buffers and the decoder have not had it. The register-to-register
-  paths of the buffers meet the period with 1,640 ps.
+  paths of the buffers meet the period with 1,640 ps. The worst
+  register-to-register path of the decoder is the same net, from the issue
+  register of the schedule.
 - Cells and flops of the decoder include its 16 engines, the buffers and the
   output unit. The shell alone has 1,607 cells and 479 flops.
-- The SD encoder has not been synthesized. Its run was started after the
-  decoder and had not finished at the end of the session.
+- Like the HD encoder, the SD encoder passes `i_coded_ready` to
+  `o_beat_ready` combinationally, so its worst path takes both port budgets.
 
 ## Notes
 
