@@ -27,16 +27,21 @@ Not built or not run yet
   applied before sync, and the sets one pass and one block above it are
   rejected under traffic. A set rejected before sync, which the 16-engine
   form checked, is no longer tested.
-* The syndrome store and the window have no synthesis
-  figures at product size, and the full HD top has not been synthesized. One
-  group of 64 index units of the store ran out of 8 GB in ABC with the area
-  script and did not finish in 40 minutes with the speed script. The window
-  plane needed more than 10 GB in Yosys and ABC together and was stopped, the
-  window output unit ran out of 8 GB in ABC with the area script, and the
-  band was stopped in ABC. The engine
-  array has not been rerun through ``make synth`` since the conflict record
-  changed. Its figures are from a hand-timed run with the engine as an
-  OpenSTA timing model.
+* The syndrome store and the window have no synthesis figures at product
+  size, and the full HD top has not been synthesized. One group of 64 index
+  units of the store ran out of 8 GB in ABC with the area script and did not
+  finish in 40 minutes with the speed script. A group built from 64 copies of
+  a one-unit module did synthesize, but Verilator could not compile the store
+  testbench built from it in useful time, so it is not in the design. The
+  window plane and band are built from a bank and a row module that are
+  synthesized once each, and these and the window output unit have figures.
+  The timing run of the plane was stopped after 50 minutes, and the band shell
+  and the window as a whole had not finished when the session ended. The
+  engine array was being rerun through ``make synth`` when the session ended,
+  and its figures are from a hand-timed run with the engine as an OpenSTA
+  timing model. The conflict record misses 450 MHz by 438 ps in its own run
+  only because its new clock port gave its ports the 30% budgets, which
+  ``syn/sta.tcl`` no longer does for a unit without registers.
 * The SD units have figures from ``make synth UNITS="msn_sd_engine
   msn_sd_decoder msn_sd_encoder"`` (table in the README), with the engine
   built from its five stage modules. The engine and the encoder meet 450 MHz

@@ -266,13 +266,19 @@ figures deserve a note:
 The whole HD build does not fit in the 24 GB of the build machine, so every unit
 is synthesized at product size on its own. A unit that is too large for one
 Yosys run is built from its distinct submodules. `syn/Makefile` lists them for
-each unit (`BLACKBOXES_<unit>`). Each one is synthesized once as a unit of its
-own and kept as a black box in the parent, and the parent is timed with their
-netlists linked in, so every path through their ports is checked. A black box
-with many instances (`MODELS_<unit>`) is linked instead as the OpenSTA timing
-model of its own netlist (`write_timing_model`), which keeps the delay from each
-port to its registers and its combinational arcs. Cells and flops of a parent
-include every instance of its black boxes.
+each unit (`BLACKBOXES_<unit>`), and a black box can have black boxes of its
+own. Each one is synthesized once as a unit of its own and kept as a black box
+in the parent, and the parent is timed with their netlists linked in, so every
+path through their ports is checked. A black box with many instances
+(`MODELS_<unit>`) is linked instead as the OpenSTA timing model of its own
+netlist (`write_timing_model`), which keeps the delay from each port to its
+registers and its combinational arcs. Cells and flops of a parent include every
+instance of its black boxes.
+
+The window plane and the band are built from small modules that they repeat
+many times, the flip plane bank (`msn_hd_window_bank`, 1,024 in each of the two
+planes) and the band row (`msn_hd_window_band_row`, 64 in the band). These are
+black boxes with timing models, so ABC maps each of them once.
 
 These units are left out of the default `UNITS` because of their run time and
 memory, and they run by name, for example
@@ -281,51 +287,67 @@ They and their black boxes are synthesized flat, without the SAT-based sharing
 pass (`FLAT_ARGS`), because sharing ran for over ten minutes on the array shell
 without finishing. They keep the ABC speed script. The area script was tried
 and ran out of 8 GB in ABC on a store group and on the window output unit.
-The engine array and conflict record rows below are from earlier runs. Run time
-and peak memory are those of the Yosys step on a shared machine, so the times
+The rows of the engine array, the store group and the store are from earlier
+runs. Run time and peak memory are those of the Yosys step on a shared machine,
+which ran at a load of 15 to 30 on its 8 cores during these runs, so the times
 are pessimistic.
 
 | Unit | Black boxes | Cells | Flops | Macros | Worst slack (ps) | Worst path | Yosys time | Yosys peak memory |
 |---|---|---:|---:|---:|---:|---|---:|---:|
-| `msn_hd_conflict_record` | none | 83,818 | 0 | 0 | 894 | `i_valid` to `o_record`, 30 levels | 23 min | 1.3 GB |
-| `msn_hd_engine_array` | `msn_hd_engine`, `msn_hd_conflict_record` | 3,038,074 | 113,026 | 0 | 86 | `i_flush` to `record_r` of age 2, 34 levels (register to register 682) | 13 min | 3.0 GB |
+| `msn_hd_conflict_record` | none | 83,818 | 0 | 0 | -438 | `i_valid` to `o_record`, 30 levels | 59 min | 1.3 GB |
+| `msn_hd_engine_array` | `msn_hd_engine` (model), `msn_hd_conflict_record` | 3,038,074 | 113,026 | 0 | 86 | `i_flush` to `record_r` of age 2, 34 levels (register to register 682) | 13 min | 3.0 GB |
 | `msn_hd_synd_group` | none | | 23,616 (RTL) | 0 | | not completed: ABC out of 8 GB | 8.5 min | 8.4 GB |
 | `msn_hd_syndrome_store` | `msn_hd_synd_group` (model) | | | | | not run, waits for the group | | |
-| `msn_hd_window_plane` | none | | | 1,024 (RTL) | | not completed: stopped in ABC | over 7 min | over 10 GB |
-| `msn_hd_window_band` | none | | | | | not completed: stopped in ABC | over 3 min | over 6 GB |
-| `msn_hd_window_out` | none | | | | | not completed: ABC out of 8 GB | 5.1 min | 8.4 GB |
-| `msn_hd_window` | `msn_hd_window_plane`, `msn_hd_window_band`, `msn_hd_window_out` | | | 2,368 (RTL) | | not run, waits for its black boxes | | |
+| `msn_hd_window_bank` | none | 607 | 104 | 1 | 1,186 | `i_commit_rd` to `valid_r`, 11 levels (register to register 1,853) | 15 s | 0.16 GB |
+| `msn_hd_window_plane` | `msn_hd_window_bank` (model) | | | 1,024 (RTL) | | not completed: timing run stopped after 50 minutes | 28 s | 0.20 GB |
+| `msn_hd_window_band_row` | none | 20,153 | 1,024 | 0 | 1,139 | `i_land_band` to a band register, 10 levels (register to register 1,942) | 1.5 min | 0.17 GB |
+| `msn_hd_window_band` | `msn_hd_window_band_row` (model) | | | | | timing run not finished at the end of the session | | |
+| `msn_hd_window_out` | none | 290,540 | 13,023 | 0 | 885 | `row_r` to `o_release`, 13 levels (register to register 1,049) | 47 min | 1.1 GB |
+| `msn_hd_window` | `msn_hd_window_plane`, `msn_hd_window_band`, `msn_hd_window_out` | | | 2,368 (RTL) | | not run, waits for the plane and the band | | |
 
 Notes on these units:
 
 - The conflict record is combinational. It sits between registers of the array,
-  so its own run gives its ports no budget, and its slack is the period minus
-  its delay of 1,326 ps. The array times it again from register to register.
-- The engine enters the array with a tag of 4 bits, the width of a pair index,
-  so it is synthesized with `TAG_W = 4`, and its row in the first table is that
-  run (2 minutes, 0.3 GB).
+  and its delay is 1,326 ps. It now has a clock port for its assertions, so
+  the run above gave its ports the 30% budgets of a clocked unit. `syn/sta.tcl`
+  has since been changed to give no port budget to a unit without registers or
+  timing models, as to a unit without a clock, which makes its slack the period
+  minus its delay (894 ps). The array times it again from register to register.
+- The engine takes its 4-bit tag from the scheduler package. Its row in the
+  first table was measured again with `make synth UNITS=msn_hd_engine` and came
+  out the same (6 minutes and 0.2 GB on the loaded machine).
 - The array shell alone has 158,404 cells and 46,594 flops, and the rest are its
-  64 engines and 15 conflict records. It was timed by hand with the 15 record
-  netlists and the engine model, before `make synth` had models. The worst path
-  is the flush input, with its 30% port budget, through a conflict record. The
-  conflict record has changed since, and the array has not been rerun through
-  `make synth`.
-- No row of the store or the window has figures yet. Figures marked (RTL) are
-  counted from the RTL, not from a netlist.
+  64 engines and 15 conflict records. Its row is the earlier run, timed by hand
+  with the 15 record netlists and the engine model. The worst path is the flush
+  input, with its 30% port budget, through a conflict record. The conflict
+  record has changed since, and the rerun through `make synth` was in ABC when
+  the session ended.
 - The syndrome store in one piece ran out of its 8 GB limit after 4.5 minutes
-  in the coarse passes (6.7 GB resident). Its index units are now built as
-  eight groups of 64 (`msn_hd_synd_group`), each with 23,616 flops of stored
+  in the coarse passes (6.7 GB resident). Its index units are built as eight
+  groups of 64 (`msn_hd_synd_group`), each with 23,616 flops of stored
   syndromes and its own crossing map, and the group is the black box. One
-  group needs 1.4 GB up to technology mapping. ABC then ran for 40 minutes
-  with the speed script without finishing, and the area script ran out of
-  8 GB in ABC after 8.5 minutes. A lighter mapping script or smaller groups
-  are the next things to try.
-- The window plane reached 6.3 GB in Yosys before mapping, and ABC took another
-  5 GB within two minutes, more than one synthesis slot, so it was stopped. The
-  band and output units need about 1.3 GB in Yosys before mapping. With the
-  area script, ABC ran out of 8 GB on the output unit and had reached 4.9 GB on
-  the band when it was stopped at the end of the session. None of the window
-  units has run with the speed script.
+  group needs 1.4 GB up to technology mapping. ABC then ran for 40 minutes with
+  the speed script without finishing, and the area script ran out of 8 GB in
+  ABC after 8.5 minutes.
+- A group built from 64 copies of a module for one index unit was tried, with
+  the own terms and hit vectors of the commit unit split per engine in the same
+  way. The index unit synthesized in 1.8 minutes to 9,523 cells and 369 flops
+  (834 ps of slack, 1,840 ps register to register), and the group of 64 then
+  took 12 seconds. The flips of one engine came to 36,093 combinational cells
+  (585 ps), so the commit unit holds about 2.3 million cells. Verilator,
+  however, repeats the cones that feed every unit, and the C++ of the store
+  testbench grew past 700 MB and did not compile in the session, so the split
+  is not in the design.
+- Figures marked (RTL) are counted from the RTL, not from a netlist.
+- A plane bank holds the valid bits, the read pipeline and the macro of one
+  bank, and a band row holds row y of both band buffers (1,024 flops) with its
+  landing terms. Before the split, the plane reached 6.3 GB in Yosys before
+  mapping and was stopped in ABC past 10 GB, and the band was stopped in ABC.
+- The output unit takes the rows of a beat from the two aligned groups of eight
+  band rows that hold them, instead of selecting each row among all 128. This
+  brought its ABC input from 454,529 to 203,462 gates. Its timing run took 52
+  minutes. The timing run of the plane, with 1,024 bank models, had not
+  finished after 50 minutes and was stopped.
 - The RAM wrapper maps every array behind it to `fakeregfile_128x64` tiles
   under `MSN_ASAP7_MACROS`, whatever its size, so nothing reaches the flow's
   memory limit. In the window these are the data plane (8 banks of 576 x 512
