@@ -129,8 +129,8 @@ and M55 was drawn in its place. Later draws leave parameter checks out.
   value differs only in reset is never equivalent. A proof from reset needs a
   sequential miter in SymbiYosys, which has not been written. These rows are
   listed here and in the table's resolution column and do not fail the run.
-* M40 and M41 (engine array) are committed but have not finished a run, so
-  their verdict is open. M39 of the same unit is killed.
+* M40 (engine array) is committed but has not finished a run, so its verdict
+  is open. M39 and M41 of the same unit are killed.
 
 ``make mutants`` has not been timed on the whole table at eight jobs. Run row
 by row with ``dv/mutants/run_mutants.py --only`` on a machine shared with
