@@ -37,9 +37,8 @@ Not built or not run yet
   synthesized once each, and these and the window output unit have figures.
   The timing run of the plane was stopped after 50 minutes, and the band shell
   and the window as a whole had not finished when the session ended. The
-  engine array was being rerun through ``make synth`` when the session ended,
-  and its figures are from a hand-timed run with the engine as an OpenSTA
-  timing model. The conflict record misses 450 MHz by 438 ps in its own run
+  engine array meets 450 MHz by 84 ps in ``make synth``, on the flush input
+  with its 30% port budget through a conflict record. The conflict record misses 450 MHz by 438 ps in its own run
   only because its new clock port gave its ports the 30% budgets, which
   ``syn/sta.tcl`` no longer does for a unit without registers.
 * The SD units have figures from ``make synth UNITS="msn_sd_engine

@@ -287,15 +287,15 @@ They and their black boxes are synthesized flat, without the SAT-based sharing
 pass (`FLAT_ARGS`), because sharing ran for over ten minutes on the array shell
 without finishing. They keep the ABC speed script. The area script was tried
 and ran out of 8 GB in ABC on a store group and on the window output unit.
-The rows of the engine array, the store group and the store are from earlier
-runs. Run time and peak memory are those of the Yosys step on a shared machine,
-which ran at a load of 15 to 30 on its 8 cores during these runs, so the times
-are pessimistic.
+The rows of the store group and the store are from earlier runs. Run time and
+peak memory are those of the Yosys step on a shared machine, which ran at a
+load of 15 to 30 on its 8 cores during these runs, so the times are
+pessimistic.
 
 | Unit | Black boxes | Cells | Flops | Macros | Worst slack (ps) | Worst path | Yosys time | Yosys peak memory |
 |---|---|---:|---:|---:|---:|---|---:|---:|
 | `msn_hd_conflict_record` | none | 83,818 | 0 | 0 | -438 | `i_valid` to `o_record`, 30 levels | 59 min | 1.3 GB |
-| `msn_hd_engine_array` | `msn_hd_engine` (model), `msn_hd_conflict_record` | 3,038,074 | 113,026 | 0 | 86 | `i_flush` to `record_r` of age 2, 34 levels (register to register 682) | 13 min | 3.0 GB |
+| `msn_hd_engine_array` | `msn_hd_engine` (model), `msn_hd_conflict_record` | 3,102,522 | 118,151 | 0 | 84 | `i_flush` to `slot_record` of record 1, 34 levels (register to register 682) | 25 min | 3.0 GB |
 | `msn_hd_synd_group` | none | | 23,616 (RTL) | 0 | | not completed: ABC out of 8 GB | 8.5 min | 8.4 GB |
 | `msn_hd_syndrome_store` | `msn_hd_synd_group` (model) | | | | | not run, waits for the group | | |
 | `msn_hd_window_bank` | none | 607 | 104 | 1 | 1,186 | `i_commit_rd` to `valid_r`, 11 levels (register to register 1,853) | 15 s | 0.16 GB |
@@ -316,12 +316,11 @@ Notes on these units:
 - The engine takes its 4-bit tag from the scheduler package. Its row in the
   first table was measured again with `make synth UNITS=msn_hd_engine` and came
   out the same (6 minutes and 0.2 GB on the loaded machine).
-- The array shell alone has 158,404 cells and 46,594 flops, and the rest are its
-  64 engines and 15 conflict records. Its row is the earlier run, timed by hand
-  with the 15 record netlists and the engine model. The worst path is the flush
-  input, with its 30% port budget, through a conflict record. The conflict
-  record has changed since, and the rerun through `make synth` was in ABC when
-  the session ended.
+- The array shell alone has 222,931 cells and 51,719 flops (158,404 and 46,594
+  in the earlier hand-timed run), and the rest are its 64 engines and 15
+  conflict records. The worst path is the flush input, with its 30% port
+  budget, through a conflict record, and it meets the period by 84 ps. The
+  timing run took 7 minutes at 5.8 GB.
 - The syndrome store in one piece ran out of its 8 GB limit after 4.5 minutes
   in the coarse passes (6.7 GB resident). Its index units are built as eight
   groups of 64 (`msn_hd_synd_group`), each with 23,616 flops of stored
