@@ -1559,6 +1559,11 @@ active set reads back changed from the second cycle after the write. Applying
 sets ``IRQ_STATUS.TX_CFG_APPLIED`` or ``RX_CFG_APPLIED``. ``TX_ACTIVE``,
 ``RX_ACTIVE`` and ``RX_PASSES_ACTIVE`` read the set in force.
 
+A receive set applied at the start of frame f judges the alignment words from
+frame f + 1 on. The alignment word of frame f is judged before its frame start
+is given, so it keeps the tolerance of the set before. This holds in both
+builds, also for a set that has waited for an empty window.
+
 The transmit boundary is defined by the frame counter. Let F(n) be the cycle
 in which ``CNT_TX_FRAMES`` counts frame n, so that a ``CNT_SNAPSHOT`` written
 in F(n) reads the count without frame n and one written in F(n) + 1 includes

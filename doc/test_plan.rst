@@ -554,13 +554,13 @@ reached the line yet. ``CNT_LOF_FRAMES`` is not predicted after a loss.
        after the ``CTRL`` write, and a commit in the hold in the cycle after its
        own write. After the release, W of 4 and 9 and a passes value of 0 are
        rejected under traffic. ``TOL`` changes committed in the middle of frame
-       f - 1 must judge the alignment word of frame f and not that of f - 1:
-       four errors in frames f - 1 to f + 3 keep sync when ``TOL`` drops from 6
-       to 2 at f, errors in f - 4 to f keep it when it rises back at f, and
-       errors in f to f + 4 lose it at the fifth. A shadow write after the
-       commit reaches the boundary, and a shadow out of range by then is
-       rejected there. The model follows the same tolerances and checks every
-       word and counter after the release
+       f - 1 apply at the start of frame f and first judge the alignment word
+       of frame f + 1. Four errors in frames f to f + 4 keep sync when ``TOL``
+       drops from 6 to 2 at f, errors in f - 3 to f + 1 keep it when it rises
+       back at f, and errors in f + 1 to f + 5 lose it at the fifth. A shadow
+       write after the commit reaches the boundary, and a shadow out of range
+       by then is rejected there. The model follows the same tolerances and
+       checks every word and counter after the release
 
 Long run
 --------

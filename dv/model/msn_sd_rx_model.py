@@ -144,15 +144,16 @@ class SdReceiver:
 
     def __init__(self, tol: int | list[tuple[int, int]] = mm.RX_TOL_DEFAULT,
                  unknown_mode_output: bool = False) -> None:
-        # A tolerance schedule lists (stream sample, TOL) pairs: an alignment word is judged
-        # with the TOL of the last pair at or before the first sample of its frame.
+        # A tolerance schedule lists (stream sample, TOL) pairs, each applied at the boundary of
+        # the frame that starts at its sample. The word of that frame is judged before the set is
+        # applied, so a word takes the TOL of the last pair before its first sample.
         self.schedule = sorted(tol) if isinstance(tol, list) else [(0, tol)]
         self.unknown_mode_output = unknown_mode_output
 
     def tol_at(self, position: int) -> int:
         tol = self.schedule[0][1]
         for sample, value in self.schedule:
-            if sample > position:
+            if sample >= position:
                 break
             tol = value
         return tol

@@ -147,16 +147,19 @@ def test_slip_loses_frame_after_five_bad_words_and_relocks():
     assert len(flywheel) == 4 and all(f.uncorrectable for f in flywheel)
 
 
-def test_tolerance_schedule_judges_each_frame_from_its_start():
+def test_tolerance_applied_at_a_boundary_judges_the_next_frame_on():
     frames = sent_frames(14, seed=18)
     for n in range(4, 9):
         frames[n].bits[[3, 10, 17, 24]] ^= 1  # four errors in the alignment words of frames 4 to 8
     words, cycles = line(frames, 19)
     assert rm.receive(words, cycles).counters["lof"] == 0
-    strict = rm.receive(words, cycles, [(0, 6), (4 * rm.FRAME_SAMPLES, 2)])
+    strict = rm.receive(words, cycles, [(0, 6), (3 * rm.FRAME_SAMPLES, 2)])
     assert strict.counters["lof"] == 1
-    late = rm.receive(words, cycles, [(0, 6), (4 * rm.FRAME_SAMPLES + 1, 2)])
-    assert late.counters["lof"] == 0
+    assert next(e for e in strict.events if e[0] == "loss")[1] == 8 * rm.FRAME_SAMPLES
+    at_frame = rm.receive(words, cycles, [(0, 6), (4 * rm.FRAME_SAMPLES, 2)])
+    assert at_frame.counters["lof"] == 0
+    early = rm.receive(words, cycles, [(0, 6), (4 * rm.FRAME_SAMPLES - 1, 2)])
+    assert early.counters["lof"] == 1
 
 
 def test_prbs_checker_counts_each_error_once_and_reloads():

@@ -226,10 +226,10 @@ task automatic deadline_wait_rejected();
 endtask
 
 // RECEIVE COMMITS
-// The SD receiver uses RX_CFG.TOL and PRBS_CHK_EN. A TOL change is seen at the frame it
-// reaches, because four errors in an alignment word make it bad under a tolerance of 2 and not
-// under 6. Each applied TOL goes to the receive dump with the first frame it must judge, so the
-// model follows the same tolerances.
+// The SD receiver uses RX_CFG.TOL and PRBS_CHK_EN. A TOL change is seen at the first word it
+// judges, because four errors in an alignment word make it bad under a tolerance of 2 and not
+// under 6. Each applied TOL goes to the receive dump with the frame at whose start it applies, so
+// the model follows the same tolerances.
 localparam int RX_TOL_STRICT = 2;
 localparam int RX_TOL_LOOSE = 6;
 localparam int RX_ALIGN_ERRORS = 4;
@@ -360,11 +360,11 @@ endfunction
 // Receive sets under traffic. A commit followed at once by RX_SRST applies in the cycle after
 // the CTRL write, and a commit in the hold in the cycle after its own write. The dump then
 // restarts at the release. Sets out of the ranges of the configuration limit are rejected. A
-// tolerance change committed in the middle of frame f - 1 must judge the alignment word of frame
-// f and not that of f - 1: four errors in frames f - 1 to f + 3 keep sync when TOL drops to 2
-// at f. A shadow write after the commit reaches the boundary, and a shadow out of range by the
-// boundary is rejected there. Then errors in f - 4 to f keep sync when TOL rises back to 6 at
-// f, and errors in f to f + 4 lose it when TOL drops to 2 at f.
+// tolerance change committed in the middle of frame f - 1 applies at the start of frame f and
+// first judges the alignment word of frame f + 1. Four errors in frames f to f + 4 keep sync when
+// TOL drops to 2 at f. A shadow write after the commit reaches the boundary, and a shadow out of
+// range by the boundary is rejected there. Then errors in f - 3 to f + 1 keep sync when TOL rises
+// back to 6 at f, and errors in f + 1 to f + 5 lose it when TOL drops to 2 at f.
 task automatic test_rx_cfg_traffic();
   logic            [31:0] cfg;
   logic            [31:0] cfg_strict;
@@ -420,12 +420,12 @@ task automatic test_rx_cfg_traffic();
   rx_commit_rejected({cfg[31:4], 4'd9}, 32'h0001_1111, "W = 9");
   rx_commit_rejected(cfg, 32'h0001_1011, "no pass at m = 384");
 
-  // TOL drops to 2 at frame f, errors in f - 1 to f + 3
+  // TOL drops to 2 at frame f, errors in f to f + 4
   snapshot();
   read_counter(CNT_LOF, losses);
   cfg_strict = rx_cfg_tol(cfg, RX_TOL_STRICT);
   frame = rx_next_frame() + 2;
-  for (int i = -1; i <= 3; i++) flip_alignment(frame + longint'(i), RX_ALIGN_ERRORS);
+  for (int i = 0; i <= 4; i++) flip_alignment(frame + longint'(i), RX_ALIGN_ERRORS);
   rx_commit_mid_frame(cfg_strict, frame, "TOL 2");
   run_frames(6.0);
   snapshot();
@@ -436,20 +436,20 @@ task automatic test_rx_cfg_traffic();
                         1'b1);
   rx_commit_then_shadow({cfg_strict[31:4], 4'd7}, {cfg_strict[31:4], 4'd4}, rx_next_frame() + 1,
                         1'b0);
-  // TOL back to 6 at frame f, errors in f - 4 to f
+  // TOL back to 6 at frame f, errors in f - 3 to f + 1
   frame = rx_next_frame() + 4;
-  for (int i = -4; i <= 0; i++) flip_alignment(frame + longint'(i), RX_ALIGN_ERRORS);
+  for (int i = -3; i <= 1; i++) flip_alignment(frame + longint'(i), RX_ALIGN_ERRORS);
   rx_commit_mid_frame(cfg, frame, "TOL 6");
   run_frames(4.0);
   snapshot();
   expect_counter(CNT_LOF, losses);
 
-  // TOL 2 at frame f, errors in f to f + 4: loss at the fifth
+  // TOL 2 at frame f, errors in f + 1 to f + 5: loss at the fifth
   frame = rx_next_frame() + 2;
-  for (int i = 0; i <= 4; i++) flip_alignment(frame + longint'(i), RX_ALIGN_ERRORS);
+  for (int i = 1; i <= 5; i++) flip_alignment(frame + longint'(i), RX_ALIGN_ERRORS);
   reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_LOF);
   rx_commit_mid_frame(cfg_strict, frame, "TOL 2 before five bad words");
-  rx_frame_edge(frame + 4, start);
+  rx_frame_edge(frame + 5, start);
   deadline = start + frames_to_cycles(1.0);
   do begin
     reg_read(REG_IRQ_STATUS, irq);
