@@ -89,13 +89,6 @@ These ran once on the 64-engine build and fail. They are named in
 
 These fail on the SD build:
 
-* ``sd_rx_cfg_traffic``: a ``TOL`` set committed in the middle of frame
-  f - 1 is applied in frame f (``RX_CFG_APPLIED`` is set before frame f + 1
-  starts), but the alignment word of frame f is still judged with the old
-  tolerance. With ``TOL`` rising from 2 to 6 at frame f, four bad words before
-  f and four errors at f then declare a loss. The specification names the
-  frame start as the receive boundary but does not say which alignment word a
-  new ``TOL`` judges first, and the test takes the word of frame f.
 * ``sd_tx_commit_edge``: with a commit pending, a ``TX_OH_USER`` write whose
   access phase is in cycle F - 2 does not reach frame n, although a commit in
   that cycle does. The specification applies the set in the boundary cycle
