@@ -55,6 +55,15 @@ $(foreach unit,$(SD_UNITS) $(BLACKBOXES_msn_sd_decoder) $(BLACKBOXES_msn_sd_engi
 $(foreach unit,$(BLACKBOXES_msn_sd_engine),$(eval FLOW_ARGS_$(unit) := $(FLAT_ARGS)))
 ALL_UNITS := $(sort $(UNITS) $(TOP_UNITS) $(ALL_BOXES))
 
+# REPAIR
+# These units drive every macro of a RAM wrapper from one cell, which ABC sizes without the
+# macro pin loads. Each one is also repaired by OpenROAD repair_design without placement and
+# timed again, and repaired.rpt gives its figures after repair.
+REPAIR_UNITS := msn_sd_dec_buffers msn_sd_dec_output msn_sd_decoder
+LEF_DIR := $(FLOW_HOME)/platforms/asap7/lef
+REPAIR_LEFS := $(LEF_DIR)/asap7_tech_1x_201209.lef $(LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(LEF_DIR)/fakeregfile_128x64.lef
+
 WORK ?= $(PROJECT_ROOT)/build/syn
 
 NLDM_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -63,13 +72,20 @@ RTL_FILES := $(wildcard $(PROJECT_ROOT)/rtl/*.sv $(PROJECT_ROOT)/rtl/*/*.sv $(PR
 
 export PROJECT_ROOT
 
+# Timing run settings of unit $(1) on netlists $(2).
+sta_env = DESIGN_NAME=$(1) STA_LIBS="$(STA_LIBS)" SDC_FILE=$(PROJECT_ROOT)/syn/constraint.sdc \
+  STA_NETLIST="$(2)" \
+  STA_MODELS="$(foreach unit,$(sort $(call box_models,$(1))),$(WORK)/$(unit)/model.lib)" \
+  STA_MODEL_REPORTS="$(foreach unit,$(sort $(call box_models,$(1))),$(WORK)/$(unit)/timing.rpt)"
+
 .PHONY: synth pnr
 .NOTPARALLEL:
 .SECONDEXPANSION:
 
 # SYNTHESIS AND TIMING
-synth: $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(UNITS)))
-	grep -h "^SUMMARY" $^ > $(WORK)/summary.txt
+synth: $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(UNITS))) \
+  $(addprefix $(WORK)/,$(addsuffix /repaired.rpt,$(filter $(REPAIR_UNITS),$(UNITS))))
+	grep -h "^SUMMARY\|^REPAIRED" $^ > $(WORK)/summary.txt
 	cat $(WORK)/summary.txt
 
 # OpenSTA reads no parameters, so the ones Yosys writes on black box instances are removed.
@@ -84,13 +100,23 @@ $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(ALL_UNITS))): $(WORK)/%/timing.rp
 	  > $(WORK)/$*/synth.log
 	perl -0pe 's/ #\(\n(\s*\.\w+\(\d+\x27b[01]+\),?\n)+\s*\)/ /g' \
 	  $(WORK)/$*/results/asap7/$*/base/1_2_yosys.v > $(WORK)/$*/netlist.v
-	DESIGN_NAME=$* STA_LIBS="$(STA_LIBS)" SDC_FILE=$(PROJECT_ROOT)/syn/constraint.sdc \
-	  STA_NETLIST="$(foreach unit,$(sort $(call box_netlists,$*)) $*,$(WORK)/$(unit)/netlist.v)" \
-	  STA_MODELS="$(foreach unit,$(sort $(call box_models,$*)),$(WORK)/$(unit)/model.lib)" \
-	  STA_MODEL_REPORTS="$(foreach unit,$(sort $(call box_models,$*)),$(WORK)/$(unit)/timing.rpt)" \
+	$(call sta_env,$*,$(foreach unit,$(sort $(call box_netlists,$*)) $*,$(WORK)/$(unit)/netlist.v)) \
 	  STA_MODEL_OUT="$(if $(filter $*,$(ALL_MODELS)),$(WORK)/$*/model.lib)" \
 	  sta -no_init -exit sta.tcl 2>&1 | grep -v "^Warning" > $@.tmp
 	grep -q "^SUMMARY" $@.tmp
+	mv $@.tmp $@
+
+# The repair links the same netlists and models as the timing run, so a parent is repaired
+# whole and does not use the repaired netlists of its black boxes.
+$(addprefix $(WORK)/,$(addsuffix /repaired.rpt,$(REPAIR_UNITS))): $(WORK)/%/repaired.rpt: \
+  $(WORK)/%/timing.rpt repair.tcl
+	$(call sta_env,$*,$(foreach unit,$(sort $(call box_netlists,$*)) $*,$(WORK)/$(unit)/netlist.v)) \
+	  REPAIR_LEFS="$(REPAIR_LEFS)" REPAIR_NETLIST=$(WORK)/$*/repaired.v \
+	  openroad -no_init -exit repair.tcl 2>&1 | grep -v "^\[WARNING STA-1212\]" > $(WORK)/$*/repair.log
+	grep -q "^REPAIR $* " $(WORK)/$*/repair.log
+	$(call sta_env,$*,$(WORK)/$*/repaired.v) sta -no_init -exit sta.tcl 2>&1 | grep -v "^Warning" > $@.tmp
+	grep -q "^SUMMARY" $@.tmp
+	sed -i "s/^SUMMARY $* /REPAIRED $* $$(grep -o "inserted=.*" $(WORK)/$*/repair.log) /" $@.tmp
 	mv $@.tmp $@
 
 # LAYOUT
