@@ -82,19 +82,6 @@ These ran once on the 64-engine build and fail. They are named in
 * ``rx_cfg_traffic``: after a commit that changes W, ``STATUS.RX_CFG_WAIT`` is
   set but ``RX_ACTIVE`` already reads the new set, where the specification
   keeps the old set active until the window is empty.
-* ``tx_commit_edge``: a transmit commit written one cycle before the cycle in
-  which ``CNT_TX_FRAMES`` counts a frame does not reach that frame. The
-  specification does not tie the transmit frame boundary to a cycle seen at
-  the ports, so the test takes the counter's cycle as the boundary.
-
-These fail on the SD build:
-
-* ``sd_tx_commit_edge``: with a commit pending, a ``TX_OH_USER`` write whose
-  access phase is in cycle F - 2 does not reach frame n, although a commit in
-  that cycle does. The specification applies the set in the boundary cycle
-  F - 1 and leaves out only a shadow write in that cycle. Commits in cycles
-  F - 3 to F, a shadow write in F - 1 and a second commit in F - 1 behave as
-  specified.
 
 Mutants
 -------

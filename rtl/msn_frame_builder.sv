@@ -233,10 +233,9 @@ module msn_frame_builder
   assign issue_block = run && state_r == FRAME_BLOCK && credit_ok && words_needed <= words_ready;
   assign pops = issue_block ? words_needed : '0;
   assign o_pop = prbs_frame_r ? '0 : pops;
-  // A set pending in the cycle before the header issues reaches that frame, so the apply stays
-  // open while the header waits for credit.
-  assign o_cfg_apply = run && (state_r == FRAME_APPLY || (state_r == FRAME_HEADER && !credit_ok))
-      && i_cfg_pending && !o_drain;
+  // The apply cycle waits for credit, so the header always issues in the next cycle and a shadow
+  // write up to the cycle before it still reaches the frame.
+  assign o_cfg_apply = run && state_r == FRAME_APPLY && credit_ok && i_cfg_pending && !o_drain;
   assign o_frame_start = issue_header;
 
   // WORDS ENTERING THE WINDOW
@@ -317,7 +316,7 @@ module msn_frame_builder
     scr_nxt         = scr_r;
 
     unique case (state_r)
-      FRAME_APPLY: state_nxt = FRAME_HEADER;
+      FRAME_APPLY: if (credit_ok) state_nxt = FRAME_HEADER;
 
       FRAME_HEADER: begin
         if (issue_header) begin
@@ -530,8 +529,14 @@ module msn_frame_builder
 
   a_apply_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-                   o_cfg_apply |-> (state_r == FRAME_APPLY || state_r == FRAME_HEADER) && !issue_header
-                   && !o_drain);
+                   o_cfg_apply |-> state_r == FRAME_APPLY && credit_ok && !o_drain);
+
+  a_header_after_apply :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) o_cfg_apply |=> issue_header);
+
+  a_header_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+                   state_r == FRAME_HEADER |-> credit_ok);
 
   // verilog_format: off
   a_apply_before_header :

@@ -482,6 +482,7 @@ task automatic test_tx_commit_frame();
   localparam logic [31:0] USER_BASE = 32'hE000_0000;
   longint unsigned        frames_before;
   longint unsigned        frames_after;
+  longint unsigned        frames_now;
   logic            [31:0] user;
   logic            [31:0] old_user;
   logic            [31:0] drain_user;
@@ -517,6 +518,13 @@ task automatic test_tx_commit_frame();
     snapshot();
     read_counter(CNT_TX_FRAMES, frames_after);
     do reg_read(REG_IRQ_STATUS, status); while (!status[IRQ_TX_CFG_APPLIED]);
+
+    // A commit inside the bracket can reach the frame counted there, a whole frame before frame
+    // N starts, so the next commit waits for frame N.
+    do begin
+      snapshot();
+      read_counter(CNT_TX_FRAMES, frames_now);
+    end while (frames_now <= frames_after);
     if (frames_before != frames_after) bracketed++;
     old_frame.push_back(int'(frames_before - tx_frames_base) - 1);
     old_value.push_back(old_user);
