@@ -38,19 +38,25 @@ Not built or not run yet
   The timing run of the plane was stopped after 50 minutes, and the band shell
   and the window as a whole had not finished when the session ended. The
   engine array meets 450 MHz by 84 ps in ``make synth``, on the flush input
-  with its 30% port budget through a conflict record. The conflict record misses 450 MHz by 438 ps in its own run
-  only because its new clock port gave its ports the 30% budgets, which
-  ``syn/sta.tcl`` no longer does for a unit without registers.
+  with its 30% port budget through a conflict record. The conflict record on
+  its own meets it by 894 ps, timed without port budgets because it has no
+  registers.
 * The SD units have figures from ``make synth UNITS="msn_sd_engine
   msn_sd_decoder msn_sd_encoder"`` (table in the README), with the engine
   built from its five stage modules. The engine and the encoder meet 450 MHz
   before placement with 667 ps and 631 ps of slack. The buffers (-2,732 ps),
   the output unit (-764 ps) and the decoder (-18,120 ps) miss it, each on one
   cell that drives a net to every macro of a RAM wrapper, because ABC sizes
-  buffers without the loads of macro pins or of a black box. OpenROAD
-  ``repair_design`` without placement, run by hand on the output unit,
-  resized that buffer and left 497 ps. The buffers and the decoder have not
-  been repaired or rechecked.
+  buffers without the loads of macro pins or of a black box. ``make synth``
+  also runs OpenROAD ``repair_design`` without placement on these three units
+  and times them again. It resizes cells but inserts no buffer before
+  placement. The output unit then meets the period by 497 ps. The buffers
+  still miss it by 2,729 ps, on one XNOR2x2 that drives a read address bit of
+  256 macros after the read row input. The decoder misses it by 4,790 ps,
+  on the issue register of its schedule, which drives 259 loads, and the same
+  XNOR2x2 after it, and its read enable gate, resized to AND3x4, still misses
+  by 3,541 ps on 513 loads. Buffering of these nets by the layout flow has not been
+  run.
 * ``make pnr`` has run on ``msn_regs`` only. The other blocks in its list
   (``msn_perf_mon``, ``msn_tx_gearbox``, ``msn_rx_aligner``, ``msn_hd_engine``)
   have not been laid out, and the gate-level test of a synthesized netlist has
@@ -82,6 +88,19 @@ These ran once on the 64-engine build and fail. They are named in
 * ``rx_cfg_traffic``: after a commit that changes W, ``STATUS.RX_CFG_WAIT`` is
   set but ``RX_ACTIVE`` already reads the new set, where the specification
   keeps the old set active until the window is empty.
+* ``tx_commit_edge``: a transmit commit written one cycle before the cycle in
+  which ``CNT_TX_FRAMES`` counts a frame does not reach that frame. The
+  specification does not tie the transmit frame boundary to a cycle seen at
+  the ports, so the test takes the counter's cycle as the boundary.
+
+These fail on the SD build:
+
+* ``sd_tx_commit_edge``: with a commit pending, a ``TX_OH_USER`` write whose
+  access phase is in cycle F - 2 does not reach frame n, although a commit in
+  that cycle does. The specification applies the set in the boundary cycle
+  F - 1 and leaves out only a shadow write in that cycle. Commits in cycles
+  F - 3 to F, a shadow write in F - 1 and a second commit in F - 1 behave as
+  specified.
 
 Mutants
 -------

@@ -294,7 +294,7 @@ pessimistic.
 
 | Unit | Black boxes | Cells | Flops | Macros | Worst slack (ps) | Worst path | Yosys time | Yosys peak memory |
 |---|---|---:|---:|---:|---:|---|---:|---:|
-| `msn_hd_conflict_record` | none | 83,818 | 0 | 0 | -438 | `i_valid` to `o_record`, 30 levels | 59 min | 1.3 GB |
+| `msn_hd_conflict_record` | none | 83,818 | 0 | 0 | 894 | `i_valid` to `o_record`, 30 levels | 59 min | 1.3 GB |
 | `msn_hd_engine_array` | `msn_hd_engine` (model), `msn_hd_conflict_record` | 3,102,522 | 118,151 | 0 | 84 | `i_flush` to `slot_record` of record 1, 34 levels (register to register 682) | 25 min | 3.0 GB |
 | `msn_hd_synd_group` | none | | 23,616 (RTL) | 0 | | not completed: ABC out of 8 GB | 8.5 min | 8.4 GB |
 | `msn_hd_syndrome_store` | `msn_hd_synd_group` (model) | | | | | not run, waits for the group | | |
@@ -307,12 +307,13 @@ pessimistic.
 
 Notes on these units:
 
-- The conflict record is combinational. It sits between registers of the array,
-  and its delay is 1,326 ps. It now has a clock port for its assertions, so
-  the run above gave its ports the 30% budgets of a clocked unit. `syn/sta.tcl`
-  has since been changed to give no port budget to a unit without registers or
-  timing models, as to a unit without a clock, which makes its slack the period
-  minus its delay (894 ps). The array times it again from register to register.
+- The conflict record is combinational and sits between registers of the
+  array. It has a clock port for its assertions only, and `syn/sta.tcl` gives
+  no port budget to a unit without registers or timing models, so its slack is
+  the period minus its delay of 1,326 ps. The slack of 894 ps was measured by
+  the timing command of `make synth UNITS=msn_hd_conflict_record`, run by hand
+  on the existing netlist without a new Yosys run (17 s, 0.45 GB). The array
+  times it again from register to register.
 - The engine takes its 4-bit tag from the scheduler package. Its row in the
   first table was measured again with `make synth UNITS=msn_hd_engine` and came
   out the same (6 minutes and 0.2 GB on the loaded machine).
@@ -382,6 +383,31 @@ on 8 cores, so the times are pessimistic.
 | `msn_sd_decoder` | `msn_sd_engine` (model), `msn_sd_dec_buffers`, `msn_sd_dec_output` | 6,208,202 | 546,386 | 640 | -18,120 | `i_srst` to `u_buffers/read_valid_r` | 3 | -17,451 | 0.2 min | 0.2 GB |
 | `msn_sd_encoder` | none | 92,709 | 12,897 | 0 | 631 | `i_coded_ready` to `o_beat_ready` | 6 | 1,609 | 4.8 min | 0.4 GB |
 
+The buffers, the output unit and the decoder drive every macro of a RAM
+wrapper from one net. They are listed in `REPAIR_UNITS` in `syn/Makefile`, and
+for each of them `make synth` also runs OpenROAD `repair_design` on the Yosys
+netlist (`syn/repair.tcl`) and times the result again with the same script.
+The figures after repair go to `repaired.rpt` and to a `REPAIRED` line of
+`summary.txt`, next to the `SUMMARY` line of the Yosys netlist. Nothing is
+placed and the ASAP7 libraries have no wire load model, so only pin loads
+count. OpenROAD links a cell only with a LEF view, so `syn/repair.tcl` writes
+a pin-only abstract for each timing model it links. The layout flow runs the
+same `repair_design` in its resize step after global placement, and its
+floorplan step before that only resizes and swaps cells on failing paths. The
+figures after repair are therefore the timing that the layout starts from
+without wire loads, before any buffer is inserted.
+
+The rows below were measured by the `repaired.rpt` rule that
+`make synth UNITS="msn_sd_dec_output msn_sd_dec_buffers msn_sd_decoder"` runs,
+on the existing netlists and without new Yosys runs. Time and peak memory are
+those of the repair and the second timing run together.
+
+| Unit | Buffers inserted | Cells resized | Worst slack (ps) | Worst path | Levels | Register to register (ps) | Time | Peak memory |
+|---|---:|---:|---:|---|---:|---:|---:|---:|
+| `msn_sd_dec_output` | 0 | 1 | 497 | `read_slot_r` to `read_beat_r` | 6 | 497 | 1.4 min | 0.8 GB |
+| `msn_sd_dec_buffers` | 0 | 4 | -2,729 | `i_read_rows` to macro read address | 3 | 1,640 | 16 min | 3.2 GB |
+| `msn_sd_decoder` | 0 | 11 | -4,790 | `u_schedule.o_issue` to buffer macro read address | 2 | -4,790 | 7.0 min | 3.7 GB |
+
 Notes on these units:
 
 - Cells and flops of the engine include its stage netlists and 16 algebra
@@ -402,13 +428,29 @@ Notes on these units:
   address bit of all 128 output buffer macros through one BUFx2 (137 loads,
   645 fF). In the decoder the gated read valid of the buffers is one AND3x1
   that drives the read enable of all 512 buffer macros and a register
-  (513 loads, 2.56 pF). OpenROAD `repair_design` on the output netlist,
-  without placement, resized that buffer and left a worst slack of 497 ps, at
-  `read_beat_r`. That run was made by hand and is not part of `make synth`,
-  and the buffers and the decoder have not had it. The register-to-register
-  paths of the buffers meet the period with 1,640 ps. The worst
-  register-to-register path of the decoder is the same net, from the issue
-  register of the schedule.
+  (513 loads, 2.56 pF). The register-to-register paths of the buffers meet
+  the period with 1,640 ps. The worst register-to-register path of the
+  decoder is the same net, from the issue register of the schedule.
+- Without placement, `repair_design` fixes these nets by resizing only and
+  inserts no buffer. That is enough in the output unit, where a larger
+  buffer leaves 497 ps. In the buffers it found 54 nets with load and slew
+  violations and resized 4 cells, so the worst path is still the
+  read row input, through two buffers and one XNOR2x2 that drives read
+  address bit 0 of 256 macros (1,280 fF, 4,146 ps). The logic is a single
+  gate after the 666 ps port budget, so the path fails on the unbuffered net
+  alone. The buffering of the layout flow has not been run on these units.
+  `repair_design -pre_placement`, tried by hand on the output unit, rebuffered
+  the whole netlist (12,852 buffers on 81,823 nets), so the flow does not use
+  it.
+- In the decoder the repair found 83 nets with slew violations and resized
+  11 cells. The worst path is now a register-to-register path of two levels.
+  The issue register of the schedule (`o_issue[4]`) drives 259 loads
+  (1,282 fF, 2,160 ps), and through a BUFx2 it reaches the XNOR2x2 of the
+  buffers that drives read address bit 0 of 256 macros (4,170 ps). The read
+  enable gate was resized from AND3x1 to AND3x4 and still takes 4,165 ps on
+  its 513 loads, so the path from `i_srst` to `read_valid_r` misses by
+  3,541 ps, as `report_checks` on the repaired netlist showed. The logic of
+  both paths is short, and the delays are those of unbuffered nets.
 - Cells and flops of the decoder include its 16 engines, the buffers and the
   output unit. The shell alone has 1,607 cells and 479 flops.
 - Like the HD encoder, the SD encoder passes `i_coded_ready` to
