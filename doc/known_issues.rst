@@ -55,8 +55,8 @@ Not built or not run yet
   256 macros after the read row input. The decoder misses it by 4,790 ps,
   on the issue register of its schedule, which drives 259 loads, and the same
   XNOR2x2 after it, and its read enable gate, resized to AND3x4, still misses
-  by 3,541 ps on 513 loads. Buffering of these nets by the layout flow has not been
-  run.
+  by 3,541 ps on 513 loads. Buffering of these nets by the layout flow has
+  not been run.
 * ``make pnr`` has run on ``msn_regs`` only. The other blocks in its list
   (``msn_perf_mon``, ``msn_tx_gearbox``, ``msn_rx_aligner``, ``msn_hd_engine``)
   have not been laid out, and the gate-level test of a synthesized netlist has
@@ -88,19 +88,6 @@ These ran once on the 64-engine build and fail. They are named in
 * ``rx_cfg_traffic``: after a commit that changes W, ``STATUS.RX_CFG_WAIT`` is
   set but ``RX_ACTIVE`` already reads the new set, where the specification
   keeps the old set active until the window is empty.
-* ``tx_commit_edge``: a transmit commit written one cycle before the cycle in
-  which ``CNT_TX_FRAMES`` counts a frame does not reach that frame. The
-  specification does not tie the transmit frame boundary to a cycle seen at
-  the ports, so the test takes the counter's cycle as the boundary.
-
-These fail on the SD build:
-
-* ``sd_tx_commit_edge``: with a commit pending, a ``TX_OH_USER`` write whose
-  access phase is in cycle F - 2 does not reach frame n, although a commit in
-  that cycle does. The specification applies the set in the boundary cycle
-  F - 1 and leaves out only a shadow write in that cycle. Commits in cycles
-  F - 3 to F, a shadow write in F - 1 and a second commit in F - 1 behave as
-  specified.
 
 Mutants
 -------
