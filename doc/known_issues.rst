@@ -82,12 +82,8 @@ Not built or not run yet
 Failing tests
 -------------
 
-These ran once on the 64-engine build and fail. They are named in
-``dv/tests/known_failures.txt``.
-
-* ``rx_cfg_traffic``: after a commit that changes W, ``STATUS.RX_CFG_WAIT`` is
-  set but ``RX_ACTIVE`` already reads the new set, where the specification
-  keeps the old set active until the window is empty.
+No test of ``make test`` fails at present, and ``dv/tests/known_failures.txt``
+lists none.
 
 Mutants
 -------
