@@ -20,9 +20,8 @@ Not built or not run yet
   ``sd_rx_cfg_traffic`` leave it unchecked. The counter wrap at 2^64 is tested
   only in ``tb_msn_perf_mon``.
 * Every HD top-level test builds with 64 engines, and the 16-engine top
-  build is gone. In a dry run of ``.ci/run`` on a clean clone the whole list
-  ran on one build at ``-O1``: 103 tests passed and the two listed below
-  failed as known.
+  build is gone. In a dry run of ``.ci/run`` on a clean clone all 105 HD
+  top-level tests passed.
 * ``rx_cfg_limit_<m>`` now takes its legal path: the set at the limit is
   applied before sync, and the sets one pass and one block above it are
   rejected under traffic. A set rejected before sync, which the 16-engine
@@ -110,8 +109,7 @@ and M55 was drawn in its place. Later draws leave parameter checks out.
   value differs only in reset is never equivalent. A proof from reset needs a
   sequential miter in SymbiYosys, which has not been written. These rows are
   listed here and in the table's resolution column and do not fail the run.
-* M40 (engine array) is committed but has not finished a run, so its verdict
-  is open. M39 and M41 of the same unit are killed.
+* M39, M40 and M41 (engine array) are killed.
 
 ``make mutants`` has not been timed on the whole table at eight jobs. Run row
 by row with ``dv/mutants/run_mutants.py --only`` on a machine shared with

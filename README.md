@@ -164,7 +164,7 @@ slot commits in one cycle while the output reads a column tile per cycle
 | SD resets in mid-traffic (power-on, TX soft, RX soft, RX soft after an uncorrectable burst) | an APB access and a client word in the first cycle after each | an APB setup phase and a client handshake in the first cycle after each reset; after `i_rst_n` relock and every later word in order; after `RX_SRST` output and counters bit for bit with the model, also with two uncorrectable blocks of the burst in the decoder at the reset; after `TX_SRST` one loss of frame, relock and the words from the relock on in order | `make test` (`sd_rst_por`, `sd_tx_srst`, `sd_srst`, `sd_burst_srst`) |
 | SD PRBS31 end to end, 20 frames at 5.0 dB | no error | 1,650 PRBS31 words, the checker locked, 0 errors and no loss of lock, output and counters bit for bit with the model | `make test` (`sd_prbs`) |
 | HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` (`tb_msn_hd_window`, also run at 16 engines) |
-| Clock | 450 MHz on ASAP7 | met before placement by every unit with figures in the Synthesis tables (worst slack 86 ps, engine array); window, syndrome store, SD decoder and full top not synthesized | `make synth` |
+| Clock | 450 MHz on ASAP7 | met before placement by every HD unit with figures in the Synthesis tables (worst slack 84 ps, engine array) and by the SD engine and encoder. The SD buffers, output unit and decoder miss it on one net that drives every macro of a RAM wrapper: -2,732, -764 and -18,120 ps from the Yosys netlist, -2,729, 497 and -4,790 ps after `repair_design` without placement. The syndrome store, the window plane, band and whole window and the full top have no figures | `make synth` |
 
 ### Build cost of the HD top-level testbench
 
@@ -173,34 +173,23 @@ loops of more than 16 iterations as loops (`--unroll-count 16`), compiles its
 C++ at `-O1` and verilates the engine once as a hierarchical block
 (`rtl/msn_hd_sim.vlt`), whose library the 64 instances share. The engine has
 no parameters, because Verilator 5.052 compiles a parameterized hierarchical
-block again for every instance. The first two rows were measured on the shared
-8-core machine with other builds running, the third in a dry run of `.ci/run`
-on a clean clone, and the last on the shared machine at a load of 17 to 30,
-without ccache, with `/usr/bin/time -v`.
+block again for every instance. The rows marked `.ci/run` were measured in dry
+runs of `.ci/run` on a clean clone, beside the SD builds, the others on the
+shared 8-core machine with other builds running.
 
 | Build | Verilator | Generated C++ | C++ compile | Simulation |
 |---|---|---|---|---|
 | Loops fully unrolled, `-Os` | 8.5 min, 5.7 GB | 648 MB in 910 files | 50 min on three jobs (earlier run), 53 min at eight jobs on the loaded machine | `regs_reset` in 5.2 s |
 | `--unroll-count 16`, `-O0` | 13.5 min at a load of 15 to 19, 3.9 GB | 330 MB in 329 files | 3.8 min for 246 files at eight jobs | `regs_reset` in 27 s |
-| `--unroll-count 16`, `-O1` (`.ci/run`) | 11 min beside the SD builds | 330 MB | 10.3 min on one job | `regs_reset` in 3.4 s |
-| Engine as a hierarchical block, `-O1` | 19.6 min at a load of 17 to 30, including 2 min to verilate and compile the engine, 1.8 GB | 219 MB in 158 files, and 2.7 MB in 12 files for the engine | 18 min at eight jobs, of which the test sequence alone took the last 5 | `regs_reset` in 2.4 s |
+| `--unroll-count 16`, `-O1` (`.ci/run`) | 11 min, 3.9 GB | 330 MB | 10.3 min on one job | `regs_reset` in 3.4 s |
+| Engine as a hierarchical block, `-O1` (`.ci/run`) | 8.4 min, 1.6 GB, after 0.5 min for the engine | 230 MB in 185 files, and 2.6 MB in 11 files for the engine | 8.4 min at eight jobs | `regs_reset` in 2.4 s (shared machine) |
 
-The peak of the last row is that of the whole build, Verilator and compile
-together, which used 35 minutes of CPU time. A flat build of the same tree for
-a comparison at the same load was stopped after 50 minutes in Verilator, so
-the rows before it stand as the figures without the hierarchical block. The
-test sequence is about 19 MB of C++ in one function and sets the compile time,
-because the other 157 files took 13 minutes at eight jobs. Per file, `-O1`
-compiles about a third slower than `-O0` and five times faster than `-Os`. The
-conflict record, the syndrome group and the window plane are still compiled
-per instance (Known issues, Weaknesses). In the dry run the 105 HD top-level
-tests took 14 minutes at six simulations, the longest (`dec_512_2_1e3`, 100
-frames) 127 s. The dry run was stopped once to finish the serial compile by
-hand, so its total time is not a clean figure. The builds took about 22
-minutes of it (11 in Verilator, 10 in a compile that ran on one job because
-`-MAKEFLAGS` had replaced the job count, which the Makefile now passes), and
-lint, tests, elaboration and mutants after them took 47 minutes, with
-`make test-dec-full` running beside them for 16 of those.
+The last build took 17 minutes from the start of `.ci/run`, against about 22
+before. Its test sequence is about 19 MB of C++ in one function and sets the
+compile time, because Verilator inlines every register access task. Per file,
+`-O1` compiles about a third slower than `-O0` and five times faster than
+`-Os`. The conflict record, the syndrome group and the window plane are still
+compiled per instance (Known issues, Weaknesses).
 
 ### HD latency per mode
 
