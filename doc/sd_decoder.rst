@@ -66,7 +66,7 @@ Pipeline
 Each stage ends in a register. The selection runs in parallel with the base
 syndromes, and the flips of the 16 candidates are decoded twice from their
 locators (stages 9 and 12) because 32 locators cost far fewer flops than 16
-flip vectors of 256 bits. An engine has 31,343 flops after `make synth` to ASAP7 cells, and
+flip vectors of 256 bits. An engine has 31,343 flops after ``make synth`` to ASAP7 cells, and
 16,640 of them carry R from stage 1 to stage 13, where the extrinsic value
 needs it again.
 
