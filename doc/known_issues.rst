@@ -20,8 +20,9 @@ Not built or not run yet
   ``sd_rx_cfg_traffic`` leave it unchecked. The counter wrap at 2^64 is tested
   only in ``tb_msn_perf_mon``.
 * Every HD top-level test builds with 64 engines, and the 16-engine top
-  build is gone. In a dry run of ``.ci/run`` on a clean clone all 105 HD
-  top-level tests passed.
+  build is gone. On a clean clone of the final tree, ``make top top-sd
+  model`` passed all 105 HD and 21 SD top-level tests and the 151 model
+  tests.
 * ``rx_cfg_limit_<m>`` now takes its legal path: the set at the limit is
   applied before sync, and the sets one pass and one block above it are
   rejected under traffic. A set rejected before sync, which the 16-engine
