@@ -191,6 +191,12 @@ compile time, because Verilator inlines every register access task. Per file,
 `-Os`. The conflict record, the syndrome group and the window plane are still
 compiled per instance (Known issues, Weaknesses).
 
+A dry run of `.ci/run` on a clean clone with an empty HOME passed in 99
+minutes on the 8-core machine while other synthesis and test runs shared it,
+over the hour aimed at. Of that, the builds took 17 minutes, lint, the unit
+testbenches and the top-level tests about 35, elaboration 6 and `make mutants`
+41, where each engine array row takes about 19 minutes.
+
 ### HD latency per mode
 
 Measured by `make test` (`rx_rate_*`) at 64 engines, W = 7 and two passes,
