@@ -231,10 +231,10 @@ band, that is lines e, e + 16, e + 32 and so on. The address of a tile in its
 bank is its tile row, so a row band reads address R in every bank and a
 column band reads address (b - C) mod 16 in bank b.
 
-Each bank has three one-read, one-write RAMs behind ``msn_ram_1r1w``: two for
-the samples (the upper and lower eight rows of the tile) and one for W. A
-fill beat holds eight rows, half a tile row, and writes one sample RAM of
-every bank, so fill needs no write mask. The engines write only W, and only
+Each bank has four one-read, one-write RAMs behind ``msn_ram_1r1w``: two for
+the samples and two for W, each holding the upper or lower eight rows of the
+tile. A fill beat holds eight rows, half a tile row, and writes one sample RAM
+of every bank, so fill needs no write mask. The engines write only W, and only
 the fill writes samples, so each RAM has a single writer.
 
 .. list-table:: Ports of one bank
@@ -256,11 +256,16 @@ the fill writes samples, so each RAM has a single writer.
      - fill, odd beats
      - issue
      -
-   * - W
-     - 48 x 1,280
+   * - W, rows 0 to 7
+     - 48 x 640
      - engine write-back
      - issue
      - read as 0 in the first half-iteration
+   * - W, rows 8 to 15
+     - 48 x 640
+     - engine write-back
+     - issue
+     -
 
 The turnaround L_B from engine output to the next read is 2 cycles. An engine
 output is written in its own cycle through the write rotation, the RAM can be
@@ -268,6 +273,22 @@ read in the next cycle, its registered output goes through the read rotation
 into the engine input register, and the engine takes it one cycle later. The
 sample and W reads of a band share the address. W in the RAM is never
 cleared, because the first half-iteration reads it as 0.
+
+Each of these RAMs, and each quarter of an output plane, sits behind
+``msn_sd_ram_group``, which registers the enables and addresses for its own
+6 to 16 macros. No cell then drives the control pins of more than one group.
+The decoder therefore presents these controls a cycle ahead. The buffers take
+the issue of the schedule before its register, and the write-back and the
+output planes take the preceding stage of the issue pipeline. The latency and
+the cycle of every read and write-back are unchanged.
+
+The fill is the exception, because a beat arrives in the same cycle as its
+enable and address. The buffers register the beat and write it a cycle later.
+The reads of a block start long after its last beat, and a buffer reused
+behind the last reads of the old block is filled at least one band behind
+them, so no read sees the extra cycle. The assertion ``a_fill_not_read``
+checks that no fill meets a read of the same tile. The macros stay idle in
+every cycle of a reset.
 
 Schedule
 --------

@@ -36,6 +36,7 @@ rtl/msn_sd_eng_metric.sv
 rtl/msn_sd_eng_extrinsic.sv
 rtl/msn_sd_engine.sv
 rtl/msn_sd_dec_rotate.sv
+rtl/msn_sd_ram_group.sv
 rtl/msn_sd_dec_buffers.sv
 rtl/msn_sd_dec_schedule.sv
 rtl/msn_sd_dec_check.sv

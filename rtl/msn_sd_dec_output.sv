@@ -12,12 +12,12 @@ module msn_sd_dec_output
     input sd_timer_t      i_claim_age,
 
     // HARD BITS, with the engine input of the last half-iteration
-    input logic          i_hard_valid,
+    input logic          i_hard_valid,  // a cycle ahead of i_hard
     input sd_band_t      i_hard_band,
     input sd_band_bits_t i_hard,
 
     // DECISIONS, with the engine output of the last half-iteration
-    input logic          i_decision_valid,
+    input logic          i_decision_valid,  // a cycle ahead of i_decision
     input sd_band_t      i_decision_band,
     input sd_band_bits_t i_decision,
 
@@ -39,6 +39,9 @@ module msn_sd_dec_output
   localparam int PART_GROUPS = GROUPS / PARTS;
   localparam int PART_COUNT_W = $clog2(PART_GROUPS * GROUP_W + 1);
   localparam int BEAT_COUNT_W = $clog2(BEAT_W + 1);
+  localparam int MACRO_GROUPS = 4;
+  localparam int GROUP_ENGINES = SD_ENGINES / MACRO_GROUPS;
+  localparam int MACRO_GROUP_BITS = GROUP_ENGINES * SD_N;  // 16 macros
   localparam sd_timer_t TIMER_MAX = '1;
   localparam sd_timer_t START_AGE = sd_timer_t'(SD_OUT_AGE - SD_OUT_PIPE);
   localparam sd_timer_t START_PHASE = sd_timer_t'(SD_OUT_READY - SD_OUT_PIPE);
@@ -64,17 +67,23 @@ module msn_sd_dec_output
   sd_timer_t      [SD_OUT_SLOTS-1:0] age_r;
   sd_timer_t      [SD_OUT_SLOTS-1:0] phase_r;  // cycles since the tick of the block's second period
   slot_t                             write_slot_r;  // next slot to claim
+  slot_t                             write_slot_nxt;
   slot_t                             hard_slot;  // slot claimed last, written by the engines
   slot_t                             read_slot_r;
+  slot_t                             read_slot_nxt;
   logic                              check_done;
   logic                              check_bad;
   logic                              start;
   logic                              reading_r;
+  logic                              reading_nxt;
   sd_beat_idx_t                      read_beat_r;
+  sd_beat_idx_t                      read_beat_nxt;
   logic                              read_last;
 
   assign hard_slot = write_slot_r - 1'b1;
   assign read_last = reading_r && read_beat_r == sd_beat_idx_t'(SD_BEATS - 1);
+  assign write_slot_nxt = i_claim_valid ? write_slot_r + 1'b1 : write_slot_r;
+  assign read_slot_nxt = read_last ? read_slot_r + 1'b1 : read_slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -92,11 +101,9 @@ module msn_sd_dec_output
         checked_r[hard_slot] <= 1'b1;
         bad_r[hard_slot]     <= check_bad;
       end
-      if (read_last) begin
-        used_r[read_slot_r] <= 1'b0;
-        read_slot_r         <= read_slot_r + 1'b1;
-      end
-      if (i_claim_valid) write_slot_r <= write_slot_r + 1'b1;
+      if (read_last) used_r[read_slot_r] <= 1'b0;
+      read_slot_r  <= read_slot_nxt;
+      write_slot_r <= write_slot_nxt;
     end
   end
 
@@ -114,65 +121,97 @@ module msn_sd_dec_output
   end
 
   // CHECK
+  logic     decision_valid_r;
+  sd_band_t decision_band_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decision_valid_r <= 1'b0;
+    end else begin
+      decision_valid_r <= i_decision_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    decision_band_r <= i_decision_band;
+  end
+
   msn_sd_dec_check u_check (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_valid   (i_decision_valid),
-      .i_band    (i_decision_band),
+      .i_valid   (decision_valid_r),
+      .i_band    (decision_band_r),
       .i_decision(i_decision),
       .o_done    (check_done),
       .o_bad     (check_bad)
-  );
-
-  // BUFFERS
-  out_addr_t read_addr;
-
-  assign read_addr = out_addr(read_slot_r, sd_band_t'(read_beat_r >> 1));
-
-  sd_band_bits_t read_decision;
-  sd_band_bits_t read_hard;
-
-  msn_ram_1r1w #(
-      .DEPTH(SD_OUT_DEPTH),
-      .WIDTH(SD_BAND_BITS)
-  ) u_decision (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_decision_valid),
-      .i_wr_addr(out_addr(hard_slot, i_decision_band)),
-      .i_wr_data(i_decision),
-      .i_rd_en  (reading_r),
-      .i_rd_addr(read_addr),
-      .o_rd_data(read_decision)
-  );
-
-  msn_ram_1r1w #(
-      .DEPTH(SD_OUT_DEPTH),
-      .WIDTH(SD_BAND_BITS)
-  ) u_hard (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_hard_valid),
-      .i_wr_addr(out_addr(hard_slot, i_hard_band)),
-      .i_wr_data(i_hard),
-      .i_rd_en  (reading_r),
-      .i_rd_addr(read_addr),
-      .o_rd_data(read_hard)
   );
 
   // OUTPUT TIME
   assign start = !reading_r && used_r[read_slot_r] && checked_r[read_slot_r]
       && age_r[read_slot_r] >= START_AGE && phase_r[read_slot_r] >= START_PHASE;
 
+  always_comb begin
+    reading_nxt   = reading_r;
+    read_beat_nxt = read_beat_r;
+    if (start) begin
+      reading_nxt   = 1'b1;
+      read_beat_nxt = '0;
+    end else if (reading_r) begin
+      reading_nxt   = !read_last;
+      read_beat_nxt = read_beat_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reading_r   <= 1'b0;
       read_beat_r <= '0;
-    end else if (start) begin
-      reading_r   <= 1'b1;
-      read_beat_r <= '0;
-    end else if (reading_r) begin
-      reading_r   <= !read_last;
-      read_beat_r <= read_beat_r + 1'b1;
+    end else begin
+      reading_r   <= reading_nxt;
+      read_beat_r <= read_beat_nxt;
     end
+  end
+
+  // BUFFERS
+  // Each plane is four groups of four engines, 16 macros each, with their own control registers.
+  // The controls are their values of the next cycle, and the hard slot of the next cycle is the
+  // next write slot minus one.
+  out_addr_t     read_addr_nxt;
+  slot_t         hard_slot_nxt;
+  sd_band_bits_t read_decision;
+  sd_band_bits_t read_hard;
+
+  assign read_addr_nxt = out_addr(read_slot_nxt, sd_band_t'(read_beat_nxt >> 1));
+  assign hard_slot_nxt = write_slot_nxt - 1'b1;
+
+  for (genvar g = 0; g < MACRO_GROUPS; g++) begin : g_macro_group
+    msn_sd_ram_group #(
+        .DEPTH(SD_OUT_DEPTH),
+        .WIDTH(MACRO_GROUP_BITS)
+    ) u_decision (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_wr_en  (i_decision_valid),
+        .i_wr_addr(out_addr(hard_slot_nxt, i_decision_band)),
+        .i_rd_en  (reading_nxt),
+        .i_rd_addr(read_addr_nxt),
+        .i_wr_data(i_decision[g*GROUP_ENGINES+:GROUP_ENGINES]),
+        .o_rd_data(read_decision[g*GROUP_ENGINES+:GROUP_ENGINES])
+    );
+
+    msn_sd_ram_group #(
+        .DEPTH(SD_OUT_DEPTH),
+        .WIDTH(MACRO_GROUP_BITS)
+    ) u_hard (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_wr_en  (i_hard_valid),
+        .i_wr_addr(out_addr(hard_slot_nxt, i_hard_band)),
+        .i_rd_en  (reading_nxt),
+        .i_rd_addr(read_addr_nxt),
+        .i_wr_data(i_hard[g*GROUP_ENGINES+:GROUP_ENGINES]),
+        .o_rd_data(read_hard[g*GROUP_ENGINES+:GROUP_ENGINES])
+    );
   end
 
   // BEAT PIPELINE
@@ -313,6 +352,12 @@ module msn_sd_dec_output
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_claim_valid |-> !used_r[write_slot_r])
   else $error("output slot %0d claimed while in use", write_slot_r);
 
+  logic hard_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    hard_valid_r <= i_hard_valid;
+  end
+
   a_check_after_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    check_done |-> used_r[hard_slot] && !checked_r[hard_slot])
@@ -320,7 +365,7 @@ module msn_sd_dec_output
 
   a_write_not_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_hard_valid || i_decision_valid) |-> !(reading_r && read_slot_r == hard_slot))
+                   (hard_valid_r || decision_valid_r) |-> !(reading_r && read_slot_r == hard_slot))
   else $error("output slot written while it is read");
 
   a_read_checked :

@@ -24,6 +24,7 @@ module msn_sd_dec_schedule
     output sd_beat_idx_t o_fill_beat,
 
     // ISSUE
+    output sd_issue_t o_issue_next,  // the issue of the next cycle, for the buffer macros
     output sd_issue_t o_issue,
 
     // OUTPUT CLAIM
@@ -255,6 +256,11 @@ module msn_sd_dec_schedule
         half: slot_old ? sd_half_t'(OLD_SLOT_FIRST + 32'(slot >> 1)) : sd_half_t'(slot >> 1),
         decode: slot_old ? !old_overrun_r : !info_r[new_buffer_r].overrun
     };
+  end
+
+  always_comb begin
+    o_issue_next = issue_nxt;
+    o_issue_next.valid = issue_nxt.valid && !rst;
   end
 
   always_ff @(posedge i_clk) begin

@@ -45,6 +45,10 @@ module msn_sd_decoder
   logic           fill_valid;
   sd_buf_t        fill_buffer;
   sd_beat_idx_t   fill_beat;
+  // The buffers need no decode flag.
+  // verilator lint_off UNUSEDSIGNAL
+  sd_issue_t      issue_next;
+  // verilator lint_on UNUSEDSIGNAL
   sd_issue_t      issue;
   logic           claim_valid;
   sd_block_info_t claim_info;
@@ -64,6 +68,7 @@ module msn_sd_decoder
       .o_fill_valid  (fill_valid),
       .o_fill_buffer (fill_buffer),
       .o_fill_beat   (fill_beat),
+      .o_issue_next  (issue_next),
       .o_issue       (issue),
       .o_claim_valid (claim_valid),
       .o_claim_info  (claim_info),
@@ -88,41 +93,51 @@ module msn_sd_decoder
   // The engines and the hard bits need no buffer number.
   // verilator lint_off UNUSEDSIGNAL
   sd_issue_t engine_in;
-  // verilator lint_on UNUSEDSIGNAL
+  sd_issue_t hard_next;
   sd_issue_t engine_out;
-  logic      write_back;
-  logic      decided;
+  // verilator lint_on UNUSEDSIGNAL
+  sd_issue_t write_next;
+  logic      write_back_next;
+  logic      hard_next_valid;
+  logic      decided_next;
 
   assign engine_in = issue_r[SD_READ_LATENCY];
+  assign hard_next = issue_r[SD_READ_LATENCY-1];
   assign engine_out = issue_r[WRITE_STAGE];
-  assign write_back = store_rst_n && engine_out.valid && engine_out.decode &&
-      engine_out.half != sd_half_t'(LAST_HALF);
-  assign decided    = engine_out.valid && engine_out.decode && engine_out.half == sd_half_t'(LAST_HALF);
+  assign write_next = issue_r[WRITE_STAGE-1];
+
+  // MACRO CONTROLS
+  // The buffer and output RAMs register their enables and addresses for each group of macros,
+  // so they take them a cycle ahead. Each one equals the next value of its issue stage.
+  assign write_back_next = store_rst_n && write_next.valid && write_next.decode &&
+      write_next.half != sd_half_t'(LAST_HALF);
+  assign hard_next_valid = store_rst_n && hard_next.valid && hard_next.half == sd_half_t'(LAST_HALF);
+  assign decided_next = store_rst_n && write_next.valid && write_next.decode &&
+      write_next.half == sd_half_t'(LAST_HALF);
 
   // SOFT BUFFERS
-  // The buffer enables are gated by the reset, because the issue registers hold no defined buffer
-  // number in its first cycle.
   sd_band_samples_t samples;
   sd_band_soft_t    ext_in;
   sd_band_soft_t    ext_out;
 
   msn_sd_dec_buffers u_buffers (
       .i_clk         (i_clk),
+      .i_rst_n       (store_rst_n),
       .i_fill_valid  (fill_valid),
       .i_fill_buffer (fill_buffer),
       .i_fill_beat   (fill_beat),
       .i_fill_data   (i_beat_data),
-      .i_read_valid  (issue.valid && store_rst_n),
-      .i_read_buffer (issue.buffer),
-      .i_read_band   (issue.band),
-      .i_read_rows   (issue.half[0]),
-      .i_read_first  (issue.half == '0),
+      .i_read_valid  (issue_next.valid),
+      .i_read_buffer (issue_next.buffer),
+      .i_read_band   (issue_next.band),
+      .i_read_rows   (issue_next.half[0]),
+      .i_read_first  (issue_next.half == '0),
       .o_samples     (samples),
       .o_ext         (ext_in),
-      .i_write_valid (write_back),
-      .i_write_buffer(engine_out.buffer),
-      .i_write_band  (engine_out.band),
-      .i_write_rows  (engine_out.half[0]),
+      .i_write_valid (write_back_next),
+      .i_write_buffer(write_next.buffer),
+      .i_write_band  (write_next.band),
+      .i_write_rows  (write_next.half[0]),
       .i_write_ext   (ext_out)
   );
 
@@ -146,7 +161,6 @@ module msn_sd_decoder
 
   // OUTPUT
   sd_band_bits_t hard;
-  logic          hard_valid;
 
   for (genvar e = 0; e < SD_ENGINES; e++) begin : g_hard
     always_comb begin
@@ -154,19 +168,17 @@ module msn_sd_decoder
     end
   end
 
-  assign hard_valid = engine_in.valid && engine_in.half == sd_half_t'(LAST_HALF);
-
   msn_sd_dec_output u_output (
       .i_clk           (i_clk),
       .i_rst_n         (store_rst_n),
       .i_claim_valid   (claim_valid),
       .i_claim_info    (claim_info),
       .i_claim_age     (claim_age),
-      .i_hard_valid    (hard_valid),
-      .i_hard_band     (engine_in.band),
+      .i_hard_valid    (hard_next_valid),
+      .i_hard_band     (hard_next.band),
       .i_hard          (hard),
-      .i_decision_valid(decided),
-      .i_decision_band (engine_out.band),
+      .i_decision_valid(decided_next),
+      .i_decision_band (write_next.band),
       .i_decision      (decision),
       .o_beat_valid    (o_beat_valid),
       .o_beat_data     (o_beat_data),
@@ -196,7 +208,8 @@ module msn_sd_decoder
 
   a_fill_not_written :
   assert property (@(posedge i_clk) disable iff (!store_rst_n)
-                   fill_valid && write_back |-> fill_buffer != engine_out.buffer)
+                   fill_valid && engine_out.valid && engine_out.decode &&
+                   engine_out.half != sd_half_t'(LAST_HALF) |-> fill_buffer != engine_out.buffer)
   else $error("buffer %0d filled while the engines write it", fill_buffer);
 `endif
 
