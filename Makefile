@@ -186,7 +186,8 @@ test-dec-full: $(BUILD)/top/Vtb_msn_fec_hd $(BUILD)/cases/done
 	  dv/tests/tests_dec_full.txt
 
 # Receive cases too large to commit
-$(BUILD)/cases/done: dv/model/gen_cases.py dv/model/msn_model.py dv/model/msn_hd_decoder_model.py
+$(BUILD)/cases/done: dv/model/gen_cases.py dv/model/gen_mode_cases.py dv/model/msn_model.py \
+    dv/model/msn_hd_decoder_model.py
 	mkdir -p $(BUILD)/cases
 	$(PYTHON) dv/model/gen_cases.py --build-time --out $(BUILD)/cases
 	touch $@

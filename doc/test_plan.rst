@@ -271,13 +271,20 @@ output.
        the normal delay and no pair spans the gap (DR-10), with
        ``CNT_LOF_FRAMES`` against the model
    * - ``rx_mode_t_rise``
-     - t rises from 2 to 4 at m = 256 with the drain headers and the first
+     - t rises from 2 to 4 at m = 320 with the drain headers and the first
        new headers corrupted: every new-mode block that leaves before the
        switch carries ``o_rx_tuser`` and counts in ``CNT_UNCORR`` (R4-1)
    * - ``rx_mode_split_header``
      - the first header of a new mode is split over two line words with a
        long gap between them: the old window ends as specified and no
        output starts before the header decision (R4-2)
+   * - ``rx_mode_lost_noisy``
+     - the frame plan of ``rx_mode_lost_countdown`` (t from 2 to 4 at
+       m = 320 with one drain header left, then back with every drain
+       header and the first new header lost) with binary-symmetric errors
+       at 1e-3 in every block and none in the headers, so the engines
+       correct across both switches. Words, ``o_rx_tuser``, ``RX_MODE`` and
+       every receive counter against the decoder model
    * - ``rx_case_loss_block``
      - a loss declared at a frame: that frame delivers no block and the
        block before it is delivered whole (R4-3)
@@ -331,7 +338,10 @@ two lower rates and are given for one line at the highest. Output bit errors
 are counted on the client words against the words sent, following the word
 index when a wrong payload count shifts the words. ``check_dec.py`` prints
 the same figure for every run, with the model's counters for that run's own
-line. The design has not run these tests yet.
+line. The 30 runs of ``make test-dec-full`` pass on the design. At the
+lowest rates no block is uncorrectable and no output bit is in error. At the
+highest rates 16 to 104 blocks are uncorrectable (``dec_448_3_5e3`` has the
+fewest), in the design and in the model of each run's own line alike.
 
 ==================  ======  ====================  =================
 Test                Rate    Uncorrectable blocks  Output bit errors
@@ -385,11 +395,10 @@ Test                Rate    Uncorrectable blocks  Output bit errors
 
 ``make test`` runs the middle rate of each mode. The lowest and highest rates
 are listed in ``dv/tests/tests_dec_full.txt`` and run with ``make
-test-dec-full``, outside CI. The split rests on an estimate, not a
-measurement. The 45 runs take about 750,000 cycles of the 64-engine testbench
-(100 frames at m = 512 are about 25,000), which we expect to exceed the
-quarter hour that CI leaves for the HD list, and the 15 middle-rate runs take
-a third of that. The split is to be checked once the runs are timed.
+test-dec-full``, outside CI. The 30 runs of ``make test-dec-full`` took
+4,054 s in all, 47 s to 288 s each with the model check, and 24 minutes at
+three jobs on a loaded shared machine. At eight jobs they alone would fill
+more than half of the quarter hour that CI leaves for the HD list.
 
 Tests with a legal receive set
 ------------------------------
@@ -419,6 +428,11 @@ at E = 64:
        1e-4 (t = 2), 3e-4 (t = 3) or 5e-4 (t = 4). At E = 32 with W = 7,
        m = 512 at 1e-3 (t = 3) and 2e-3 (t = 4) already gave uncorrectable
        blocks soon after lock, in the design and in the model alike
+   * - ``rx_rate_w8_<m>_<t>``
+     - the checks of ``rx_rate_<m>_<t>`` at W = 8 in the 12 modes with m from
+       320 to 512, where W = 8 is the largest W that two passes allow.
+       ``RX_PASSES`` is 0x22221, because two passes at m = 256 need W = 7 or
+       less and one pass keeps the set legal there
    * - ``irq_64``
      - ``irq`` with ``RX_CFG_APPLIED`` as well
    * - ``prbs_e2e_<m>_<t>``

@@ -23,6 +23,8 @@ SPLIT_CASE_NAME = "rx_mode_split_header"
 SPLIT_CYCLES = 400  # idle cycles inside the header of the first new-mode frame
 RISE_CASE_NAME = "rx_mode_t_rise"
 RISE_ALTERNATING = mm.RX_WINDOW_MAX + 3  # new frames without two adjacent decoded headers, odd
+NOISY_CASE_NAME = "rx_mode_lost_noisy"
+NOISY_RATE = 1e-3  # block bit errors of the noisy lost-countdown case
 FLUSH_FRAMES = mm.RX_WINDOW_MAX + 2
 USER = 0x3200_0204
 LOST_ERRORS = 4
@@ -69,8 +71,9 @@ def plan() -> tuple[list, dict]:
 
 
 # STREAM BUILD
-def build_line(steps: list, seed: int = 11, offset: int = 0):
+def build_line(steps: list, seed: int = 11, offset: int = 0, error_rate: float = 0.0):
     rng = np.random.default_rng([seed, 320])
+    noise = np.random.default_rng([seed, 320, 1])
     tx = mm.Transmitter()
     frames, sent, starts, flips = [], [], [], []
     n_words = 0
@@ -86,6 +89,9 @@ def build_line(steps: list, seed: int = 11, offset: int = 0):
             hit = tuple(sorted(rng.choice(np.arange(64, mm.HDR_W), LOST_ERRORS,
                                           replace=False).tolist()))
             bits[list(hit)] ^= 1
+        # block bits only, so the headers decode as planned
+        if error_rate:
+            bits[mm.HDR_W:] ^= (noise.random(len(bits) - mm.HDR_W) < error_rate).astype(np.uint8)
         frames.append(bits)
         sent.append(words)
         starts.append(position)
@@ -147,6 +153,41 @@ def expect(steps: list, marks: dict, line: np.ndarray, sent: list, starts: list)
     if problems:
         raise RuntimeError(f"{CASE_NAME}: " + "; ".join(problems))
     return res, words, run
+
+
+# LOST COUNTDOWN WITH LINE ERRORS
+# The frame plan of the lost-countdown case with binary-symmetric errors in every block, so the
+# engines correct across both switches while the old blocks are discarded.
+def build_noisy(out_dir, command: str) -> list:
+    steps, marks = plan()
+    line, sent, starts, _ = build_line(steps, error_rate=NOISY_RATE)
+    res = mm.receive(line.reshape(-1))
+    index = {p: i for i, p in enumerate(starts)}
+    switches = [(e[0], index.get(e[1])) for e in res.events
+                if e[0] in ("mode_one_drain", "mode_adjacent")]
+    if switches != [("mode_one_drain", marks["first_t4"]), ("mode_adjacent", marks["switch_t2"])]:
+        raise RuntimeError(f"{NOISY_CASE_NAME}: mode switches {switches}")
+    run = dm.run(line, np.arange(len(line), dtype=np.int64))
+    words, users, owners = run.words()
+    if run.counters["hdr_err"] != res.counters["hdr_err"]:
+        raise RuntimeError(f"{NOISY_CASE_NAME}: decoder model counters {run.counters}")
+    if run.counters["corr_ones"] + run.counters["corr_zeros"] == 0:
+        raise RuntimeError(f"{NOISY_CASE_NAME}: no bit corrected")
+    for ob, n in owners:
+        i = starts.index(ob.block.frame.position)
+        if i in marks["discarded"]:
+            raise RuntimeError(f"{NOISY_CASE_NAME}: words of discarded frame {i} are output")
+    wrong = sum(1 for ob, n in owners if not ob.block.uncorrectable and not np.array_equal(
+        ob.words[n], sent[starts.index(ob.block.frame.position)][n]))
+    notes = [f"binary-symmetric errors at {NOISY_RATE:g} in the block bits of every frame, "
+             "none in the headers, so the switches fall on the frames of the error-free case",
+             "the expected words come from the HD decoder model",
+             f"{int(users.sum())} expected words carry tuser, and {wrong} unmarked words differ "
+             "from the sent ones"]
+    return write_decoder_case(Path(out_dir) / NOISY_CASE_NAME, NOISY_CASE_NAME, steps, line, {},
+                              run, notes, command,
+                              ["offset=0",
+                               f"expect_switch_frames={marks['first_t4']},{marks['switch_t2']}"])
 
 
 # GAP AFTER THE FIRST NEW HEADER
@@ -422,7 +463,8 @@ def build(out_dir, command: str | None = None) -> list:
     (folder / "case.txt").write_text("\n".join(lines) + "\n")
     return [(folder / name, (folder / name).stat().st_size)
             for name in ("rx_line.hex", "rx_expect.hex", "case.txt")] + build_gap(out_dir, command) \
-        + build_rise(out_dir, command) + build_split(out_dir, command)
+        + build_rise(out_dir, command) + build_split(out_dir, command) \
+        + build_noisy(out_dir, command)
 
 
 def main(argv=None) -> int:
