@@ -22,7 +22,9 @@ Not built or not run yet
 * Every HD top-level test builds with 64 engines, and the 16-engine top
   build is gone. On a clean clone of the final tree, ``make top top-sd
   model`` passed all 105 HD and 21 SD top-level tests and the 151 model
-  tests.
+  tests. The 13 HD tests added since (``rx_rate_w8_<m>_<t>`` and
+  ``rx_mode_lost_noisy``) passed in a run of their own on the current tree,
+  and the full list has not been run since.
 * ``rx_cfg_limit_<m>`` now takes its legal path: the set at the limit is
   applied before sync, and the sets one pass and one block above it are
   rejected under traffic. A set rejected before sync, which the 16-engine
@@ -67,8 +69,9 @@ Not built or not run yet
   every HD mode at W = 7 and two passes over 100 frames at three error rates)
   are split between ``make test`` (the 15 middle rates, which pass) and
   ``make test-dec-full`` (the 30 lowest and highest rates, outside CI, to keep
-  ``.ci/run`` near its hour). All 30 passed once on the build of the dry
-  run.
+  ``.ci/run`` near its hour). All 30 passed on the build of the dry run and
+  again on the current tree, with 16 to 104 uncorrectable blocks at the
+  highest rates.
 * ``make coverage`` does not exist yet. ``make formal`` exists and runs
   outside CI. It proves by k-induction (depth 6, one task per component index)
   that the syndromes the store holds equal a running sum of the syndrome
@@ -236,3 +239,22 @@ Weaknesses
   so a restructure of ``msn_regs`` stops it with an error.
 * The encoder's stall enable reaches 59,017 flops with 839 ps of slack before
   placement. Wire delay will take part of it.
+* The mode-change cases (``rx_mode_lost_countdown``, ``rx_mode_lost_noisy``,
+  ``rx_mode_t_rise``) do not read ``IRQ_STATUS.RX_MODE_CHANGE``, and the
+  frames at which the receiver switches are checked only through the words
+  and counters that follow from them. ``rx_mode_lost_countdown`` ends in the
+  mode it started in, so its final ``RX_MODE`` alone would not show a
+  missed switch.
+* ``CNT_TX_FRAMES`` is checked in both builds against bounds from the frames
+  seen on the transmit line, because frames the builder has started need
+  not have reached the line, so it is never compared exactly.
+* ``LATENCY`` is read back only in ``rx_latency``, ``rx_rate_*`` (24 frames
+  each) and the SD tests. The 100-frame decoder runs check that the first
+  word of every block leaves at the same delay after the model's output
+  start, but do not read the register.
+* No HD top-level test commits a receive set with W outside 5 to 8 or a
+  passes value of 0. These range checks are tested in ``tb_msn_regs`` and,
+  through the SD build, in ``sd_rx_cfg_traffic``. The configuration limit
+  at 64 engines is tested exactly at its bound only for m = 320, where
+  4 x (5 - 1) x 1,280 equals 64 x 320. For the other m no set meets the bound
+  exactly, and the set closest to it is used.

@@ -149,10 +149,11 @@ slot commits in one cycle while the output reads a column tile per cycle
 | Decode drop rate of the conflict rule (DR-11), engine array unit test, 16 engines, seeds 1 to 5 | reported | 0 to 0.03% in pass order, 1.0% to 6.2% in a random slot order that reissues recent slots (24.8% to 28.3% under the earlier rule) | `make test` (`tb_msn_hd_engine_array`) |
 | HD engine latency | L_D <= 16 cycles issue to commit | engine 10 cycles | `make test` (`tb_msn_hd_engine`) |
 | Receive latency, fixed per mode (W = 7, two passes, 64 engines) | <= (W+1) T + 256 cycles | the same for every frame, equal to `LATENCY`, within the limit in every mode (latency table below) | `make test` (`rx_latency`, `rx_latency_256_4`, `rx_rate_*`) |
-| HD decoded output against the model, 100 frames per mode at 64 engines, W = 7, two passes | bit for bit, three error rates per mode | middle rate of all 15 modes: bit for bit, words, `o_rx_tuser` and every counter. Lowest and highest rates: bit for bit in all 30 runs, no uncorrectable block at the lowest rates and 16 to 103 uncorrectable blocks at the highest | `make test` (`dec_<m>_<t>_<rate>`), `make test-dec-full` |
+| HD decoded output against the model, 100 frames per mode at 64 engines, W = 7, two passes | bit for bit, three error rates per mode | middle rate of all 15 modes: bit for bit, words, `o_rx_tuser` and every counter. Lowest and highest rates: bit for bit in all 30 runs, no uncorrectable block at the lowest rates and 16 to 104 uncorrectable blocks at the highest | `make test` (`dec_<m>_<t>_<rate>`), `make test-dec-full` |
 | HD rate and latency at 64 engines, all 15 modes, W = 7, two passes | 400 Gb/s, no FIFO overflow, no line stall, fixed latency <= (W+1) T + 256 | 400 Gb/s in every mode, `o_tx_tready` never low, no underrun, words bit for bit with the model, latency per mode in the table below | `make test` (`rx_rate_*`) |
+| HD rate and latency at 64 engines, the 12 modes with m = 320 to 512, W = 8, two passes | 400 Gb/s, no FIFO overflow, no line stall, fixed latency <= (W+1) T + 256 | 400 Gb/s in every mode, `o_tx_tready` never low, no underrun, words bit for bit with the model, latency per mode in the table below | `make test` (`rx_rate_w8_*`) |
 | Decoder corner cases at 64 engines (DR-1, DR-2 twice, DR-5 with the stored-syndrome checker, miscorrection into the outgoing block) | bit for bit with the model | bit for bit; DR-1 stress (m = 256, W = 5, 3 passes, 6e-3) drops 3,805 of 30,946 decodes under the agreeing conflict rule, against 46% under the earlier rule | `make test` (`dec_dr*`, `dec_miscorrect`) |
-| Receive findings at 64 engines: t rise at one m with corrupted headers, split new-mode header with a long gap, loss declared at a frame | as the specification, bit for bit with the model | bit for bit; every new-mode block that leaves before the switch carries `o_rx_tuser` | `make test` (`rx_mode_t_rise`, `rx_mode_split_header`, `rx_case_loss_block`) |
+| Receive findings at 64 engines: t rise at one m with corrupted headers, split new-mode header with a long gap, loss declared at a frame, lost countdown at one m with line errors at 1e-3 | as the specification, bit for bit with the model | bit for bit; every new-mode block that leaves before the switch carries `o_rx_tuser`; words, `o_rx_tuser` and counters match the model through both recovery rules with the engines correcting | `make test` (`rx_mode_t_rise`, `rx_mode_split_header`, `rx_case_loss_block`, `rx_mode_lost_noisy`) |
 | Configuration limit at 64 engines, every m | the set at the limit runs, one step above is rejected | as required, traffic and active set untouched by the rejected commit | `make test` (`rx_cfg_limit_<m>`) |
 | SD client rate, 20 back-to-back frames at 126.7 cycles | 200 Gb/s, no FIFO overflow, no line stall | 199.7 Gb/s taken, `o_tx_tready` never low, 0 underruns, every word delivered once and in order (longest transit 598 cycles); 200.0 Gb/s over 100 frames in the decoding tests and 199.9 Gb/s with frames 124 cycles apart | `make test` (`sd_rate_200g`, `sd_dec_*`, `sd_pace124`) |
 | SD latency, word holding the first block sample to the first client word | fixed, at most 3 T + 256 = 628 cycles | 426 to 429 cycles, the same for every block with the same first data slot, `LATENCY` read back equal | `make test` (`sd_rate_200g`, `sd_dec_*`, `sd_pace124`, `sd_prbs`) |
@@ -199,11 +200,12 @@ testbenches and the top-level tests about 35, elaboration 6 and `make mutants`
 
 ### HD latency per mode
 
-Measured by `make test` (`rx_rate_*`) at 64 engines, W = 7 and two passes,
-from the line word holding frame bit 128 to the first client word, on every
-frame of 24. The value is the same for every frame with the same first data
-slot and differs by one cycle between slots, so the range is given. `LATENCY`
-read back equal to the measured value.
+Measured by `make test` (`rx_rate_*` and `rx_rate_w8_*`) at 64 engines and
+two passes, from the line word holding frame bit 128 to the first client word,
+on every frame of 24. W = 8 with two passes is legal from m = 320 on. The
+value is the same for every frame with the same first data slot and differs
+by one cycle between slots, so the range is given. `LATENCY` read back equal
+to the measured value.
 
 | m | t | W | passes | cycles | limit (W+1) T + 256 |
 |---|---|---|---|---|---|
@@ -213,6 +215,10 @@ read back equal to the measured value.
 | 384 | 2, 3, 4 | 7 | 2 | 871 to 872 | 1,178 |
 | 448 | 2, 3, 4 | 7 | 2 | 1,166 to 1,167 | 1,511 |
 | 512 | 2, 3, 4 | 7 | 2 | 1,500 to 1,501 | 1,895 |
+| 320 | 2, 3, 4 | 8 | 2 | 707 to 708 | 976 |
+| 384 | 2, 3, 4 | 8 | 2 | 987 | 1,293 |
+| 448 | 2, 3, 4 | 8 | 2 | 1,324 | 1,668 |
+| 512 | 2, 3, 4 | 8 | 2 | 1,706 | 2,100 |
 
 ## Synthesis
 
