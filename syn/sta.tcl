@@ -37,10 +37,29 @@ if { [get_ports -quiet i_rst_n] ne "" } {
 # paths end to end. The conflict record has a clock port for its assertions only.
 set combinational [expr { [llength [all_registers -edge_triggered -cells]] == 0 \
   && [dict size $model_counts] == 0 }]
+set input_max $io_max
+set input_min $io_min
 if { [get_ports -quiet i_clk] eq "" || $combinational } {
-  set_input_delay 0 -clock core_clock [all_inputs]
+  set input_max 0
+  set input_min 0
   set_output_delay 0 -clock core_clock [all_outputs]
 }
+
+# The model generator sets the port delays aside and times each input on its own, so the
+# model is written before the input budget below replaces the input delays.
+if { $env(STA_MODEL_OUT) ne "" } {
+  write_timing_model $env(STA_MODEL_OUT)
+}
+
+# INPUT BUDGET
+# OpenSTA makes a search tag for every input delay and leaves the delay out of the tag hash,
+# so its search time grows with the square of the input count. The window plane, with 66,594
+# inputs, had not finished after 50 minutes. The budget is therefore one path delay limit from
+# all data inputs, which gives every input path the same slack as the input delay did.
+set budget_inputs [all_inputs -no_clocks]
+unset_input_delay -clock core_clock $budget_inputs
+set_max_delay [expr { $clk_period - $input_max }] -from $budget_inputs
+set_min_delay [expr { -$input_min }] -from $budget_inputs
 
 # SUMMARY LINE
 proc register_name { pin } {
@@ -102,10 +121,6 @@ if { $internal_end eq "" } {
 puts [format "SUMMARY %s cells=%d flops=%d macros=%d slack_ps=%s internal_ps=%s levels=%d start=%s end=%s" \
   $env(DESIGN_NAME) $std_cells $flops $macros $slack_ps $internal_ps \
   $levels $start_name $end_name]
-
-if { $env(STA_MODEL_OUT) ne "" } {
-  write_timing_model $env(STA_MODEL_OUT)
-}
 
 # PATH DETAIL
 report_checks -path_delay max -group_path_count 5 -fields {fanout slew cap}
