@@ -59,7 +59,12 @@ ALL_UNITS := $(sort $(UNITS) $(TOP_UNITS) $(ALL_BOXES))
 # These units drive every macro of a RAM wrapper from one cell, which ABC sizes without the
 # macro pin loads. Each one is also repaired by OpenROAD repair_design without placement and
 # timed again, and repaired.rpt gives its figures after repair.
-REPAIR_UNITS := msn_sd_dec_buffers msn_sd_dec_output msn_sd_decoder
+REPAIR_UNITS := msn_sd_dec_buffers msn_sd_dec_output msn_sd_decoder msn_hd_window_plane \
+  msn_hd_window_band msn_hd_window
+# The window plane drives each clear and write address bit to all 1,024 bank models from one
+# cell, and resizing alone cannot fix such a net, so the window units are also buffered.
+$(foreach unit,msn_hd_window_plane msn_hd_window_band msn_hd_window, \
+  $(eval REPAIR_ARGS_$(unit) := -pre_placement))
 LEF_DIR := $(FLOW_HOME)/platforms/asap7/lef
 REPAIR_LEFS := $(LEF_DIR)/asap7_tech_1x_201209.lef $(LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef \
   $(LEF_DIR)/fakeregfile_128x64.lef
@@ -111,7 +116,7 @@ $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(ALL_UNITS))): $(WORK)/%/timing.rp
 $(addprefix $(WORK)/,$(addsuffix /repaired.rpt,$(REPAIR_UNITS))): $(WORK)/%/repaired.rpt: \
   $(WORK)/%/timing.rpt repair.tcl
 	$(call sta_env,$*,$(foreach unit,$(sort $(call box_netlists,$*)) $*,$(WORK)/$(unit)/netlist.v)) \
-	  REPAIR_LEFS="$(REPAIR_LEFS)" REPAIR_NETLIST=$(WORK)/$*/repaired.v \
+	  REPAIR_LEFS="$(REPAIR_LEFS)" REPAIR_NETLIST=$(WORK)/$*/repaired.v REPAIR_ARGS="$(REPAIR_ARGS_$*)" \
 	  openroad -no_init -exit repair.tcl 2>&1 | grep -v "^\[WARNING STA-1212\]" > $(WORK)/$*/repair.log
 	grep -q "^REPAIR $* " $(WORK)/$*/repair.log
 	$(call sta_env,$*,$(WORK)/$*/repaired.v) sta -no_init -exit sta.tcl 2>&1 | grep -v "^Warning" > $@.tmp

@@ -34,9 +34,17 @@ foreach netlist $env(STA_NETLIST) {
 link_design $env(DESIGN_NAME)
 read_sdc $env(SDC_FILE)
 
+# INPUT BUDGET
+# One path delay limit from all data inputs replaces the input delays, as in the timing run,
+# because the search time of OpenSTA grows with the square of the number of input delays.
+set budget_inputs [all_inputs -no_clocks]
+unset_input_delay -clock core_clock $budget_inputs
+set_max_delay [expr { $clk_period - $io_max }] -from $budget_inputs
+set_min_delay [expr { -$io_min }] -from $budget_inputs
+
 # REPAIR
 # No placement has been made, so every wire has zero length and only pin loads count.
-tee -variable repair_log { repair_design }
+tee -variable repair_log "repair_design $env(REPAIR_ARGS)"
 set resized 0
 set inserted 0
 regexp {Resized (\d+) instances} $repair_log -> resized
