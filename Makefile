@@ -20,6 +20,12 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Werror-USERERR
 # as long. The job count goes into -MAKEFLAGS too, because these flags replace the -j that Verilator
 # would otherwise pass to its make.
 HD_SIM_OPTS := --unroll-count 16 -MAKEFLAGS "-j$(JOBS) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+
+# Unit testbenches compile their C++ at -O1 too, because at Verilator's default -Os the engine array
+# testbench took 23 minutes on two jobs, against 13 minutes at -O1, most of it in one settle function
+# that stays at -O0 either way.
+UNIT_OPTS := -MAKEFLAGS "-j$(JOBS) OPT_FAST=-O1 OPT_GLOBAL=-O1"
+
 # The 64 engines of the HD top-level testbench are verilated and compiled once (rtl/msn_hd_sim.vlt).
 # Verilator 5.052 compiles a marked module with parameters again for every instance, so the engine
 # takes its tag width from the scheduler package and has no parameters. The engine array testbench
@@ -121,7 +127,7 @@ $(BUILD)/unit/tb_msn_sd_encoder/run.ok: dv/tb/unit/tb_msn_sd_encoder.sv $(wildca
     dv/model/msn_sd_model.py dv/model/msn_model.py
 	mkdir -p $(BUILD)/unit/tb_msn_sd_encoder
 	$(PYTHON) dv/model/msn_sd_model.py --out $(BUILD)/unit/tb_msn_sd_encoder/vectors
-	$(VERILATOR_SIM) -f $(SD_F) $< --top-module tb_msn_sd_encoder -Mdir $(BUILD)/unit/tb_msn_sd_encoder \
+	$(VERILATOR_SIM) $(UNIT_OPTS) -f $(SD_F) $< --top-module tb_msn_sd_encoder -Mdir $(BUILD)/unit/tb_msn_sd_encoder \
 	  > $(BUILD)/unit/tb_msn_sd_encoder/build.log
 	$(BUILD)/unit/tb_msn_sd_encoder/Vtb_msn_sd_encoder +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
 	  +vectors=$(BUILD)/unit/tb_msn_sd_encoder/vectors | tee $(BUILD)/unit/tb_msn_sd_encoder/run.log
@@ -133,7 +139,7 @@ $(BUILD)/unit/tb_msn_sd_engine/run.ok: dv/tb/unit/tb_msn_sd_engine.sv $(wildcard
     dv/model/gen_sd_engine_vectors.py dv/model/msn_sd_decoder_model.py dv/model/msn_sd_channel.py
 	mkdir -p $(BUILD)/unit/tb_msn_sd_engine
 	$(PYTHON) dv/model/gen_sd_engine_vectors.py --out $(BUILD)/unit/tb_msn_sd_engine/vectors
-	$(VERILATOR_SIM) -f $(SD_F) $< --top-module tb_msn_sd_engine -Mdir $(BUILD)/unit/tb_msn_sd_engine \
+	$(VERILATOR_SIM) $(UNIT_OPTS) -f $(SD_F) $< --top-module tb_msn_sd_engine -Mdir $(BUILD)/unit/tb_msn_sd_engine \
 	  > $(BUILD)/unit/tb_msn_sd_engine/build.log
 	$(BUILD)/unit/tb_msn_sd_engine/Vtb_msn_sd_engine +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
 	  +vectors=$(BUILD)/unit/tb_msn_sd_engine/vectors | tee $(BUILD)/unit/tb_msn_sd_engine/run.log
@@ -146,7 +152,7 @@ $(BUILD)/unit/tb_msn_sd_decoder/run.ok: dv/tb/unit/tb_msn_sd_decoder.sv $(wildca
     dv/model/msn_sd_channel.py
 	mkdir -p $(BUILD)/unit/tb_msn_sd_decoder
 	$(PYTHON) dv/model/gen_sd_decoder_vectors.py --out $(BUILD)/unit/tb_msn_sd_decoder/vectors
-	$(VERILATOR_SIM) $(VERILATOR_SD_HIER) -f $(SD_F) $< --top-module tb_msn_sd_decoder \
+	$(VERILATOR_SIM) $(UNIT_OPTS) $(VERILATOR_SD_HIER) -f $(SD_F) $< --top-module tb_msn_sd_decoder \
 	  -Mdir $(BUILD)/unit/tb_msn_sd_decoder > $(BUILD)/unit/tb_msn_sd_decoder/build.log
 	for seed in $(SD_DECODER_SEEDS); do \
 	  $(BUILD)/unit/tb_msn_sd_decoder/Vtb_msn_sd_decoder +verilator+rand+reset+2 +verilator+seed+$$seed \
@@ -162,7 +168,7 @@ unit: $(BUILD)/unit/tb_msn_hd_window_e16/run.ok
 
 $(BUILD)/unit/tb_msn_hd_window_e16/run.ok: dv/tb/unit/tb_msn_hd_window.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F)
 	mkdir -p $(BUILD)/unit/tb_msn_hd_window_e16
-	$(VERILATOR_SIM) -f $(HD_F) $< --top-module tb_msn_hd_window -GENGINES=16 \
+	$(VERILATOR_SIM) $(UNIT_OPTS) -f $(HD_F) $< --top-module tb_msn_hd_window -GENGINES=16 \
 	  -Mdir $(BUILD)/unit/tb_msn_hd_window_e16 > $(BUILD)/unit/tb_msn_hd_window_e16/build.log
 	$(BUILD)/unit/tb_msn_hd_window_e16/Vtb_msn_hd_window +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
 	  | tee $(BUILD)/unit/tb_msn_hd_window_e16/run.log
@@ -171,7 +177,7 @@ $(BUILD)/unit/tb_msn_hd_window_e16/run.ok: dv/tb/unit/tb_msn_hd_window.sv $(wild
 
 $(BUILD)/unit/%/run.ok: dv/tb/unit/%.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F)
 	mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR_SIM) -f $(HD_F) $< --top-module $* -Mdir $(BUILD)/unit/$* > $(BUILD)/unit/$*/build.log
+	$(VERILATOR_SIM) $(UNIT_OPTS) -f $(HD_F) $< --top-module $* -Mdir $(BUILD)/unit/$* > $(BUILD)/unit/$*/build.log
 	$(BUILD)/unit/$*/V$* +verilator+rand+reset+2 +verilator+seed+1 +seed=1 | tee $(BUILD)/unit/$*/run.log
 	grep -q "^TEST PASSED" $(BUILD)/unit/$*/run.log
 	touch $@

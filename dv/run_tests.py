@@ -90,9 +90,12 @@ def main():
     known = load_known(args.known)
     build = Path(args.build).resolve()
     sim = Path(args.sim).resolve()
+    # The decoder runs are the longest, so they start first and the short tests fill in beside them
+    order = sorted(tests, key=lambda test: test[1] != "dec")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda test: run_test(test, sim, build, Path(args.cases).resolve()),
-                                tests))
+        done = {result[0]: result for result in
+                pool.map(lambda test: run_test(test, sim, build, Path(args.cases).resolve()), order)}
+    results = [done[test[0]] for test in tests]
 
     passed = failed = known_failed = 0
     for name, ok, detail, seconds in results:
