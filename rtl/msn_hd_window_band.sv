@@ -241,6 +241,7 @@ module msn_hd_window_band
         .E    (E)
     ) u_row (
         .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
         .i_clear    (clear),
         .i_land_buf (land_buf_rr),
         .i_land_band(land_band_rr),

@@ -12,6 +12,7 @@ module msn_hd_window_band_row #(
     localparam int BAND_W      = $clog2(TILES)
 ) (
     input  logic                               i_clk,
+    input  logic                               i_rst_n,      // assertions only
     input  logic [            1:0]             i_clear,
     input  logic                               i_land_buf,
     input  logic [     BAND_W-1:0]             i_land_band,
@@ -60,5 +61,19 @@ module msn_hd_window_band_row #(
   end
 
   assign o_band = band_r;
+
+  // ASSERTIONS
+  // A band takes its rows from one half, so both halves never land together.
+`ifndef SYNTHESIS
+  row_land_half_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_row_land))
+  else $error("rows of both halves landed in one cycle");
+
+  for (genvar g = 0; g < FILL_GROUPS; g++) begin : g_check
+    col_hit_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_col_hit[g]))
+    else $error("line group %0d landed two column chunks in one cycle", g);
+  end
+`endif
 
 endmodule

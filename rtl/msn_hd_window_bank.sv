@@ -83,4 +83,25 @@ module msn_hd_window_bank #(
 
   assign o_rd_data = rd_data_r;
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  commit_addr_range_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_commit_rd |-> int'(i_commit_addr) < DEPTH)
+  else $error("commit read of word %0d beyond the bank depth", i_commit_addr);
+
+  fill_addr_range_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_rd |-> int'(i_fill_addr) < DEPTH)
+  else $error("fill read of word %0d beyond the bank depth", i_fill_addr);
+
+  // The plane gives every bank one delayed write address, which must be the word this bank read
+  // two cycles before. The formatter is kept off because it splits the $past call over lines.
+  // verilog_format: off
+  write_back_addr_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   commit_rr |-> i_commit_wr_addr == $past(i_commit_addr, 2))
+  else $error("commit write to word %0d, not the word read", i_commit_wr_addr);
+  // verilog_format: on
+`endif
+
 endmodule
