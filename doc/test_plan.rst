@@ -734,9 +734,40 @@ the file list, the model vectors, the seeds and the hierarchical blocks are
 the same. A row is killed only when the testbench fails a check, an
 assertion or its cycle watchdog. A build error, a line that no longer
 matches or a wall-clock time-out fails the target and is never a kill. A
-survivor fails the target unless an eqy proof named in its resolution
-passes, or it is waived with a reason (at most two) or listed as a known
-issue.
+survivor fails the target unless a proof named in its resolution passes,
+or it is waived with a reason (at most two) or listed as a known issue.
+
+A fault that changes only a condition with no effect in either form is
+proved with eqy. A fault that changes only a reset value cannot be, because
+eqy starts every register from an arbitrary value. These rows are proved from
+reset with SymbiYosys instead. ``dv/mutants/sby/make_proofs.py`` writes one
+proof per row (``dv/mutants/sby/<row>.sby``) from a short entry of its own,
+and ``make mutants`` runs it, original tree against the planted copy, when
+the row survives. The proof works as follows:
+
+* Both copies of the module that holds the changed line are read and placed
+  in a miter that drives them from the same inputs. ``i_rst_n`` is low in the
+  first cycle, and from the second cycle on every output of the two copies
+  must be equal.
+* Registers and RAM words without a reset start at zero in both copies, and
+  so do undefined constants such as the RAM read data after a cycle without
+  a read. A pass holds for this start only.
+* A module that both builds instantiate is proved once per build
+  (``BUILD_SD`` of 0 and 1).
+* The engine is ABC's signal correspondence followed by PDR, which is
+  complete. Every task must report PASS. A counterexample, an undecided
+  result or the one-hour limit fails the row, and so does a missing ``sby``
+  or ``yosys-abc``.
+* Before the proof runs, the runner writes it afresh from the current RTL and
+  fails the row if the committed file differs, so a port added later cannot
+  go unchecked.
+
+An entry can narrow the comparison where the interface allows it: an output
+compared only while its valid is high, a rule of the interface assumed on the
+inputs, or an internal signal cut to one free value that both copies share.
+The resolution column names every narrowing of its row. We checked by hand
+that the miter can fail. Without the ``o_info_valid`` condition of M21, or
+without the ``o_info_emit`` term of M22, the proof gives a counterexample.
 
 Cover points
 ------------

@@ -22,6 +22,11 @@ SLOW_FIRST = ("tb_msn_hd_engine_array", "tb_msn_sd_engine", "tb_msn_sd_decoder")
 FAILURE = re.compile(r"%Fatal|%Error|^TEST FAILED|^\S+\s+[\d.]+ s\s+FAIL", re.M)
 NOT_A_CHECK = re.compile(r"did not converge|Segmentation fault|core dumped", re.I)
 
+# Binaries of the smtbmc solvers, and the wall-clock limit of a sequential proof beyond the one
+# that the proof file sets for sby itself
+SOLVERS = {"yices": "yices-smt2", "boolector": "boolector", "bitwuzla": "bitwuzla", "z3": "z3"}
+SBY_LIMIT = 4200
+
 
 def load(table):
     rows = []
@@ -95,9 +100,12 @@ def run_one(row, build, jobs, build_limit, run_limit):
         shutil.rmtree(work / "build", ignore_errors=True)
         verdict, detail, seconds = run_make(work, made, jobs, build_limit, run_limit)
     if verdict == "survived":
+        start = time.time()
         proof = prove(row, work)
         if proof is not None:
-            verdict = "proved equivalent" if proof else "survived, eqy proof failed"
+            verdict = "proved equivalent" if proof[0] else "survived, proof failed"
+            detail = f"proof {time.time() - start:.0f} s" + (f", {proof[1]}" if proof[1] else "")
+            seconds += time.time() - start
     return report(row, verdict, detail, seconds)
 
 
@@ -147,17 +155,74 @@ def judge(work, sim, logs, returncode):
 
 
 def prove(row, work):
-    """Runs the committed eqy proof that the resolution column names, original against mutant."""
-    match = re.search(r"dv/mutants/(eqy/\S+\.eqy)", row.get("resolution") or "")
-    if not match:
+    """Runs the proof named by a resolution of "proved equivalent", original against mutant."""
+    resolution = row.get("resolution") or ""
+    match = re.search(r"dv/mutants/((eqy|sby)/\S+\.(?:eqy|sby))", resolution)
+    if not resolution.startswith("proved equivalent") or not match:
         return None
-    script = (Path(__file__).parent / match.group(1)).read_text()
-    script = script.replace("@GOLD@", str(ROOT)).replace("@GATE@", str(work))
-    (work / "proof.eqy").write_text(script)
-    result = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(work / "eqy"), str(work / "proof.eqy")],
-                            cwd=work, capture_output=True, text=True)
-    (work / "eqy.log").write_text(result.stdout + result.stderr)
-    return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    committed = Path(__file__).parent / match.group(1)
+    if not committed.exists():
+        return False, f"no proof {match.group(1)}"
+    script = committed.read_text().replace("@GOLD@", str(ROOT)).replace("@GATE@", str(work))
+    if match.group(2) == "eqy":
+        (work / "proof.eqy").write_text(script)
+        result = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(work / "eqy"), str(work / "proof.eqy")],
+                                cwd=work, capture_output=True, text=True)
+        (work / "eqy.log").write_text(result.stdout + result.stderr)
+        passed = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+        return passed, "" if passed else "eqy proof failed"
+    return prove_sby(row, work, script)
+
+
+def sections(script):
+    found = {}
+    name = None
+    for line in script.splitlines():
+        if line.startswith("[") and line.rstrip().endswith("]"):
+            name = line.strip()[1:-1]
+            found[name] = []
+        elif name is not None and line.strip() and not line.startswith("#"):
+            found[name].append(line.strip())
+    return found
+
+
+def prove_sby(row, work, script):
+    """A sequential proof from reset passes only if sby reports PASS for every task."""
+    parts = sections(script)
+    tools = ["sby", "yosys"]
+    for engine in parts.get("engines", []):
+        words = engine.split()
+        if words[0] == "abc":
+            tools.append("yosys-abc")
+        elif words[0] == "smtbmc":
+            solver = next((word for word in words[1:] if not word.startswith("-")), "yices")
+            tools.append(SOLVERS.get(solver, solver))
+    missing = [tool for tool in tools if shutil.which(tool) is None]
+    if missing:
+        return False, "missing tool: " + " ".join(missing)
+
+    # The committed proof must match the module's ports as they are now.
+    check = subprocess.run([sys.executable, str(Path(__file__).parent / "sby" / "make_proofs.py"), "--check",
+                            row["id"]], capture_output=True, text=True)
+    if check.returncode != 0:
+        return False, (check.stderr.strip() or check.stdout.strip() or "proof check failed")[:100]
+
+    (work / "proof.sby").write_text(script)
+    tasks = parts.get("tasks", [])
+    environment = dict(os.environ, TMPDIR="/tmp")
+    command = ["sby", "-f", "-j", "2", "--prefix", str(work / "sby"), str(work / "proof.sby")]
+    with open(work / "sby.log", "w") as log:
+        process = subprocess.Popen(command, cwd=work, stdout=log, stderr=subprocess.STDOUT, env=environment,
+                                   start_new_session=True)
+        try:
+            process.wait(timeout=SBY_LIMIT)
+        except subprocess.TimeoutExpired:
+            stop(process)
+            return False, f"sby past {SBY_LIMIT} s"
+    output = (work / "sby.log").read_text(errors="replace")
+    done = re.findall(r"DONE \((\w+)", output)
+    passed = process.returncode == 0 and len(done) == max(1, len(tasks)) and set(done) == {"PASS"}
+    return passed, "" if passed else f"sby {' '.join(done) or 'gave no status'}"
 
 
 def main():
@@ -198,7 +263,8 @@ def main():
         failures += 1
     for (ident, verdict, detail, seconds), row in zip(results, rows):
         note = resolution[ident] if verdict != "killed" else ""
-        print(f"{ident}\t{row['unit']}\t{row['test']}\t{verdict}\t{seconds:.0f} s\t{detail}{note}")
+        text = ", ".join(part for part in (detail, note) if part)
+        print(f"{ident}\t{row['unit']}\t{row['test']}\t{verdict}\t{seconds:.0f} s\t{text}")
         if verdict != "killed" and ident not in proved and ident not in waived | known:
             failures += 1
     killed = sum(1 for _, verdict, _, _ in results if verdict == "killed")

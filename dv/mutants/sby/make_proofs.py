@@ -1,0 +1,192 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+
+PACKAGES = ("rtl/msn_pkg.sv", "rtl/msn_sd_pkg.sv")
+
+BOTH_BUILDS = {"hd": "BUILD_SD=0", "sd": "BUILD_SD=1"}
+
+# ROWS PROVED FROM RESET
+# params: one proof task per build, for modules that both builds instantiate
+# qualified: outputs, or bit ranges of them, compared only while a condition on the original
+#   outputs holds
+# assume: rules of the interface on the inputs, in terms of the original outputs
+# cut: internal signals whose driver is replaced by one free value shared by both copies
+# observe: internal signals compared in every cycle, the reset cycle included
+PROOFS = {
+    "M08": {
+        "qualified": {
+            "o_head_data[1023:0]": "gold_o_head_valid[0]",
+            "o_head_data[2047:1024]": "gold_o_head_valid[1]",
+        },
+        "assume": ["{30'b0, i_pop} <= {31'b0, gold_o_head_valid[0]} + {31'b0, gold_o_head_valid[1]}"],
+        "cut": ["bank_rd_data"],
+        "observe": ["bank_wr_en", "bank_wr_addr", "in_data_r", "bank_rd_en", "bank_rd_addr"],
+    },
+    "M20": {"params": BOTH_BUILDS},
+    "M21": {"params": BOTH_BUILDS, "qualified": {"o_info_tag": "gold_o_info_valid"}},
+    "M22": {
+        "params": BOTH_BUILDS,
+        "qualified": {"o_info_hdr_err": "gold_o_info_valid && gold_o_info_emit"},
+    },
+    "M31": {},
+    "M52": {},
+}
+
+# A proof that does not finish in this time fails.
+TIMEOUT = 3600
+
+
+def load_rows(table):
+    lines = Path(table).read_text().splitlines()
+    keys = lines[1].split("\t")
+    rows = [dict(zip(keys, line.split("\t"))) for line in lines[2:] if line.strip()]
+    return {row["id"]: row for row in rows}
+
+
+def elaborate(tree, top, param, proof):
+    """Yosys commands that read one copy of the module and open its cut and observed signals."""
+    sources = " ".join(f"{tree}/{name}" for name in PACKAGES + (f"rtl/{top}.sv",))
+    setting = f" -G {param}" if param else ""
+    commands = [f"read_slang -D SYNTHESIS{setting} {sources} -y {tree}/rtl -y {tree}/rtl/ram --libext .sv"
+                f" --top {top}", f"hierarchy -top {top}", "proc"]
+    if proof.get("cut"):
+        commands.append("expose -cut " + " ".join(f"w:{name}" for name in proof["cut"]))
+    if proof.get("observe"):
+        commands.append("expose " + " ".join(f"w:{name}" for name in proof["observe"]))
+    return commands
+
+
+def ports(top, param, proof):
+    """Port directions and widths of the elaborated original module."""
+    with tempfile.TemporaryDirectory() as folder:
+        netlist = Path(folder) / "ports.json"
+        script = elaborate(ROOT, top, param, proof) + [f"write_json -noscopeinfo {netlist}"]
+        subprocess.run(["yosys", "-q", "-p", "; ".join(script)], check=True, capture_output=True, text=True)
+        module = json.loads(netlist.read_text())["modules"][top]
+    return [(name, port["direction"], len(port["bits"])) for name, port in module["ports"].items()]
+
+
+def width(bits):
+    return f"[{bits - 1}:0] " if bits > 1 else ""
+
+
+def escaped(name):
+    return name if name.replace("_", "a").isalnum() else f"\\{name} "
+
+
+def miter(top, param, proof):
+    listing = ports(top, param, proof)
+    cut = set(proof.get("cut", []))
+    observe = set(proof.get("observe", []))
+    inputs = [(name, bits) for name, direction, bits in listing if direction == "input"]
+    outputs = [(name, bits) for name, direction, bits in listing if direction == "output" and name not in cut]
+    if ("i_clk", 1) not in inputs or ("i_rst_n", 1) not in inputs:
+        sys.exit(f"{top} has no i_clk and i_rst_n")
+    qualified = proof.get("qualified", {})
+    missing = {name.split("[")[0] for name in qualified} - {name for name, _ in outputs}
+    missing |= {f"{name}.i" for name in cut} - {name for name, _ in inputs}
+    missing |= observe - {name for name, _ in outputs}
+    if missing:
+        sys.exit(f"{top} has no signal {' '.join(sorted(missing))}")
+
+    # Cut inputs become free inputs of the miter, named after the signal they replace.
+    free = {name: name for name, _ in inputs}
+    free.update({f"{name}.i": f"cut_{name}" for name in cut})
+    text = ["module msn_seq_miter ("]
+    text += [f"    input wire {width(bits)}{free[name]}," for name, bits in inputs[:-1]]
+    text += [f"    input wire {width(inputs[-1][1])}{free[inputs[-1][0]]}", ");", ""]
+    for copy in ("gold", "gate"):
+        text += [f"  wire {width(bits)}{copy}_{name};" for name, bits in outputs]
+    text.append("")
+    for copy in ("gold", "gate"):
+        connections = [f"      .{escaped(name)}({free[name]})" for name, _ in inputs]
+        connections += [f"      .{name}({copy}_{name})" for name, _ in outputs]
+        text += [f"  {copy} u_{copy} ("] + [line + "," for line in connections[:-1]]
+        text += [connections[-1], "  );", ""]
+
+    text += ["  reg started;", "", "  initial started = 1'b0;", "",
+             "  always @(posedge i_clk) started <= 1'b1;", "", "  always @* begin",
+             "    if (!started) assume (!i_rst_n);"]
+    text += [f"    assume ({condition});" for condition in proof.get("assume", [])]
+    text += [f"    assert (gold_{name} == gate_{name});" for name, _ in outputs if name in observe]
+    text.append("    if (started) begin")
+    for name, _ in outputs:
+        if name in observe:
+            continue
+        picks = [(key[len(name):], condition) for key, condition in qualified.items()
+                 if key.split("[")[0] == name]
+        for index, condition in picks or [("", "")]:
+            check = f"assert (gold_{name}{index} == gate_{name}{index});"
+            text.append(f"      if ({condition}) {check}" if condition else f"      {check}")
+    text += ["    end", "  end", "", "endmodule"]
+    return "\n".join(text) + "\n"
+
+
+def miter_file(task):
+    return f"miter_{task}.sv" if task else "miter.sv"
+
+
+def sby(row, proof):
+    top = Path(row["file"]).stem
+    params = proof.get("params", {"": ""})
+    tasks = [task for task in params if task]
+    prefix = {task: f"{task}: " if task else "" for task in params}
+
+    text = []
+    if tasks:
+        text += ["[tasks]"] + tasks + [""]
+    # Signal correspondence first merges the registers that the two copies provably hold equal, by
+    # induction from the initial state, which leaves PDR only the fan-out of the changed line. The
+    # newer &scorr is fast on wide data paths but misses the correspondences of the PRBS31 checker,
+    # which the older scorr then finds.
+    text += ["[options]", "mode prove", f"timeout {TIMEOUT}", "", "[engines]",
+             "abc &get -n; &scorr; &put; scorr; pdr", "", "[script]"]
+    for copy, tree in (("gold", "@GOLD@"), ("gate", "@GATE@")):
+        for task, param in params.items():
+            text += [prefix[task] + command for command in elaborate(tree, top, param, proof)]
+        text += [f"rename {top} {copy}", f"design -save {copy}", "design -reset"]
+    text += ["design -copy-from gold gold", "design -copy-from gate gate"]
+    text += [f"{prefix[task]}read_verilog -sv -formal {miter_file(task)}" for task in params]
+    # Registers and RAM words without a reset start at zero in both copies, as do undefined
+    # constants. Equal logic of the two copies is then merged, so only the fan-out of the changed
+    # register is left twice.
+    text += ["hierarchy -top msn_seq_miter", "proc", "flatten", "opt_clean", "opt_mem", "memory_map",
+             "setundef -init -zero", "opt -full", "prep -top msn_seq_miter", ""]
+    for task, param in params.items():
+        text += [f"[file {miter_file(task)}]", miter(top, param, proof)]
+    return "\n".join(text)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=str(HERE.parent / "mutants.tsv"))
+    parser.add_argument("--check", action="store_true", help="fail if a committed proof differs")
+    parser.add_argument("rows", nargs="*")
+    args = parser.parse_args()
+
+    table = load_rows(args.table)
+    stale = []
+    for ident in args.rows or sorted(PROOFS):
+        if ident not in PROOFS:
+            sys.exit(f"no sequential proof for {ident}")
+        text = sby(table[ident], PROOFS[ident])
+        path = HERE / f"{ident}.sby"
+        if args.check:
+            if not path.exists() or path.read_text() != text:
+                stale.append(ident)
+        else:
+            path.write_text(text)
+    if stale:
+        sys.exit("proofs out of date with the RTL, rerun dv/mutants/sby/make_proofs.py: " + " ".join(stale))
+
+
+if __name__ == "__main__":
+    main()
