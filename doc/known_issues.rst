@@ -45,20 +45,15 @@ Not built or not run yet
   registers.
 * The SD units have figures from ``make synth UNITS="msn_sd_engine
   msn_sd_decoder msn_sd_encoder"`` (table in the README), with the engine
-  built from its five stage modules. The engine and the encoder meet 450 MHz
-  before placement with 667 ps and 631 ps of slack. The buffers (-2,732 ps),
-  the output unit (-764 ps) and the decoder (-18,120 ps) miss it, each on one
-  cell that drives a net to every macro of a RAM wrapper, because ABC sizes
-  buffers without the loads of macro pins or of a black box. ``make synth``
-  also runs OpenROAD ``repair_design`` without placement on these three units
-  and times them again. It resizes cells but inserts no buffer before
-  placement. The output unit then meets the period by 497 ps. The buffers
-  still miss it by 2,729 ps, on one XNOR2x2 that drives a read address bit of
-  256 macros after the read row input. The decoder misses it by 4,790 ps,
-  on the issue register of its schedule, which drives 259 loads, and the same
-  XNOR2x2 after it, and its read enable gate, resized to AND3x4, still misses
-  by 3,541 ps on 513 loads. Buffering of these nets by the layout flow has
-  not been run.
+  built from its five stage modules. Every SD unit meets 450 MHz before
+  placement. The engine has 667 ps and the encoder 631 ps of slack. The
+  buffers, the output unit and the decoder, measured by ``make synth
+  UNITS="msn_sd_dec_output msn_sd_dec_buffers msn_sd_decoder"``, have
+  1,259 ps, 844 ps and 576 ps, since their macro enables and addresses are
+  registered for each group of at most 16 macros. They used to miss the
+  period by up to 18,120 ps on one cell that drove every macro of a RAM
+  wrapper. None of these units has been placed, so wire loads are not in the
+  figures, and the layout flow has not been run on them.
 * ``make pnr`` has run on ``msn_regs`` only. The other blocks in its list
   (``msn_perf_mon``, ``msn_tx_gearbox``, ``msn_rx_aligner``, ``msn_hd_engine``)
   have not been laid out, and the gate-level test of a synthesized netlist has

@@ -56,9 +56,9 @@ $(foreach unit,$(BLACKBOXES_msn_sd_engine),$(eval FLOW_ARGS_$(unit) := $(FLAT_AR
 ALL_UNITS := $(sort $(UNITS) $(TOP_UNITS) $(ALL_BOXES))
 
 # REPAIR
-# These units drive every macro of a RAM wrapper from one cell, which ABC sizes without the
-# macro pin loads. Each one is also repaired by OpenROAD repair_design without placement and
-# timed again, and repaired.rpt gives its figures after repair.
+# These units hold the macros of the SD build, whose pin loads ABC does not see when it sizes
+# the cells that drive them. Each one is also repaired by OpenROAD repair_design without
+# placement and timed again, and repaired.rpt gives its figures after repair.
 REPAIR_UNITS := msn_sd_dec_buffers msn_sd_dec_output msn_sd_decoder msn_hd_window_plane \
   msn_hd_window_band msn_hd_window
 # The window plane drives each clear and write address bit to all 1,024 bank models from one

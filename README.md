@@ -165,7 +165,7 @@ slot commits in one cycle while the output reads a column tile per cycle
 | SD resets in mid-traffic (power-on, TX soft, RX soft, RX soft after an uncorrectable burst) | an APB access and a client word in the first cycle after each | an APB setup phase and a client handshake in the first cycle after each reset; after `i_rst_n` relock and every later word in order; after `RX_SRST` output and counters bit for bit with the model, also with two uncorrectable blocks of the burst in the decoder at the reset; after `TX_SRST` one loss of frame, relock and the words from the relock on in order | `make test` (`sd_rst_por`, `sd_tx_srst`, `sd_srst`, `sd_burst_srst`) |
 | SD PRBS31 end to end, 20 frames at 5.0 dB | no error | 1,650 PRBS31 words, the checker locked, 0 errors and no loss of lock, output and counters bit for bit with the model | `make test` (`sd_prbs`) |
 | HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` (`tb_msn_hd_window`, also run at 16 engines) |
-| Clock | 450 MHz on ASAP7 | met before placement by every HD unit with figures in the Synthesis tables (worst slack 84 ps, engine array) and by the SD engine and encoder. The SD buffers, output unit and decoder miss it on one net that drives every macro of a RAM wrapper: -2,732, -764 and -18,120 ps from the Yosys netlist, -2,729, 497 and -4,790 ps after `repair_design` without placement. The syndrome store, the window plane, band and whole window and the full top have no figures | `make synth` |
+| Clock | 450 MHz on ASAP7 | met before placement by every HD unit with figures in the Synthesis tables (worst slack 84 ps, engine array) and by every SD unit (worst slack 576 ps, SD decoder, from the soft reset input to `o_lof_frame`). The SD buffers, output unit and decoder meet it with 1,259, 844 and 576 ps since their macro controls are registered per group of at most 16 macros. The syndrome store, the window plane, band and whole window and the full top have no figures | `make synth` |
 
 ### Build cost of the HD top-level testbench
 
@@ -369,7 +369,10 @@ and takes its 16 engines as the engine model.
 
 The rows below come from the `timing.rpt` rule of `make synth`, run one unit
 at a time with a 4 GB address-space limit on a machine with a load of 20 to 30
-on 8 cores, so the times are pessimistic.
+on 8 cores, so the times are pessimistic. The buffer, output and decoder rows
+were measured after their macro controls were registered per group, with a
+7 GB limit and two runs at a time. That decoder run linked the engine model of
+the earlier run, because the engine RTL has not changed since.
 
 | Unit | Black boxes | Cells | Flops | Macros | Worst slack (ps) | Worst path | Levels | Register to register (ps) | Yosys time | Yosys peak memory |
 |---|---|---:|---:|---:|---:|---|---:|---:|---:|---:|
@@ -379,14 +382,14 @@ on 8 cores, so the times are pessimistic.
 | `msn_sd_eng_metric` | none | 42,552 | 861 | 0 | 810 | `i_lrp` to `term_undo_r` | 17 | 1,367 | 4.8 min | 0.5 GB |
 | `msn_sd_eng_extrinsic` | none | 172,316 | 8,576 | 0 | 794 | `i_lrp` to `mask_r` | 16 | 1,385 | 33 min | 1.5 GB |
 | `msn_sd_engine` | the five stages, `msn_sd_eng_algebra` (model) | 340,151 | 31,343 | 0 | 667 | `i_half` to `soft_r` | 18 | 938 | 3.0 min | 0.8 GB |
-| `msn_sd_dec_buffers` | none | 623,442 | 32,775 | 512 | -2,732 | `i_read_rows` to macro read address | 4 | 1,640 | 39 min | 2.2 GB |
-| `msn_sd_dec_output` | none | 140,737 | 11,644 | 128 | -764 | `write_slot_r` to `write_slot_r` | 6 | -764 | 11 min | 1.1 GB |
-| `msn_sd_decoder` | `msn_sd_engine` (model), `msn_sd_dec_buffers`, `msn_sd_dec_output` | 6,208,202 | 546,386 | 640 | -18,120 | `i_srst` to `u_buffers/read_valid_r` | 3 | -17,451 | 0.2 min | 0.2 GB |
+| `msn_sd_dec_buffers` | none | 644,953 | 39,822 | 512 | 1,259 | `i_write_ext` to macro write data | 6 | 1,468 | 28 min | 2.3 GB |
+| `msn_sd_dec_output` | none | 139,975 | 11,739 | 128 | 844 | `i_decision` to `u_check.row_bad_r` | 14 | 1,156 | 15 min | 1.1 GB |
+| `msn_sd_decoder` | `msn_sd_engine` (model), `msn_sd_dec_buffers`, `msn_sd_dec_output` | 6,228,911 | 553,517 | 640 | 576 | `i_srst` to `o_lof_frame` | 8 | 1,143 | 0.2 min | 0.2 GB |
 | `msn_sd_encoder` | none | 92,709 | 12,897 | 0 | 631 | `i_coded_ready` to `o_beat_ready` | 6 | 1,609 | 4.8 min | 0.4 GB |
 
-The buffers, the output unit and the decoder drive every macro of a RAM
-wrapper from one net. They are listed in `REPAIR_UNITS` in `syn/Makefile`, and
-for each of them `make synth` also runs OpenROAD `repair_design` on the Yosys
+The buffers, the output unit and the decoder hold all the macros of the SD
+build. They are listed in `REPAIR_UNITS` in `syn/Makefile`, and for each of
+them `make synth` also runs OpenROAD `repair_design` on the Yosys
 netlist (`syn/repair.tcl`) and times the result again with the same script.
 The figures after repair go to `repaired.rpt` and to a `REPAIRED` line of
 `summary.txt`, next to the `SUMMARY` line of the Yosys netlist. Nothing is
@@ -400,14 +403,14 @@ without wire loads, before any buffer is inserted.
 
 The rows below were measured by the `repaired.rpt` rule that
 `make synth UNITS="msn_sd_dec_output msn_sd_dec_buffers msn_sd_decoder"` runs,
-on the existing netlists and without new Yosys runs. Time and peak memory are
-those of the repair and the second timing run together.
+on the netlists of the table above. Time and peak memory are those of the
+repair and the second timing run together.
 
 | Unit | Buffers inserted | Cells resized | Worst slack (ps) | Worst path | Levels | Register to register (ps) | Time | Peak memory |
 |---|---:|---:|---:|---|---:|---:|---:|---:|
-| `msn_sd_dec_output` | 0 | 1 | 497 | `read_slot_r` to `read_beat_r` | 6 | 497 | 1.4 min | 0.8 GB |
-| `msn_sd_dec_buffers` | 0 | 4 | -2,729 | `i_read_rows` to macro read address | 3 | 1,640 | 16 min | 3.2 GB |
-| `msn_sd_decoder` | 0 | 11 | -4,790 | `u_schedule.o_issue` to buffer macro read address | 2 | -4,790 | 7.0 min | 3.7 GB |
+| `msn_sd_dec_output` | 0 | 0 | 844 | `i_decision` to `u_check.row_bad_r` | 14 | 1,156 | 1.1 min | 0.8 GB |
+| `msn_sd_dec_buffers` | 0 | 0 | 1,259 | `i_write_ext` to macro write data | 6 | 1,468 | 5.1 min | 3.3 GB |
+| `msn_sd_decoder` | 0 | 3 | 576 | `i_srst` to `o_lof_frame` | 8 | 1,143 | 7.6 min | 3.8 GB |
 
 Notes on these units:
 
@@ -421,39 +424,40 @@ Notes on these units:
   register-to-register path runs from the base syndrome registers into the
   cube inverse of an algebra unit, and its worst path overall is the
   half-iteration input, with its port budget, into the soft input registers.
-- The buffer, output and decoder units fail before placement, each on a
-  single cell that drives one net to every macro of a RAM wrapper, because
+- Before the change below, the buffer, output and decoder units missed the
+  period, each on one cell that drove a net to every macro of a RAM wrapper.
   ABC sizes buffers without the loads of macro pins (5 fF each) or of a black
-  box. In the buffers an AO21x1 drives a read address bit of 128 macros
-  (640 fF). In the output unit the write slot register drives the top write
-  address bit of all 128 output buffer macros through one BUFx2 (137 loads,
-  645 fF). In the decoder the gated read valid of the buffers is one AND3x1
-  that drives the read enable of all 512 buffer macros and a register
-  (513 loads, 2.56 pF). The register-to-register paths of the buffers meet
-  the period with 1,640 ps. The worst register-to-register path of the
-  decoder is the same net, from the issue register of the schedule.
-- Without placement, `repair_design` fixes these nets by resizing only and
-  inserts no buffer. That is enough in the output unit, where a larger
-  buffer leaves 497 ps. In the buffers it found 54 nets with load and slew
-  violations and resized 4 cells, so the worst path is still the
-  read row input, through two buffers and one XNOR2x2 that drives read
-  address bit 0 of 256 macros (1,280 fF, 4,146 ps). The logic is a single
-  gate after the 666 ps port budget, so the path fails on the unbuffered net
-  alone. The buffering of the layout flow has not been run on these units.
-  `repair_design -pre_placement`, tried by hand on the output unit, rebuffered
-  the whole netlist (12,852 buffers on 81,823 nets), so the flow does not use
-  it.
-- In the decoder the repair found 83 nets with slew violations and resized
-  11 cells. The worst path is now a register-to-register path of two levels.
-  The issue register of the schedule (`o_issue[4]`) drives 259 loads
-  (1,282 fF, 2,160 ps), and through a BUFx2 it reaches the XNOR2x2 of the
-  buffers that drives read address bit 0 of 256 macros (4,170 ps). The read
-  enable gate was resized from AND3x1 to AND3x4 and still takes 4,165 ps on
-  its 513 loads, so the path from `i_srst` to `read_valid_r` misses by
-  3,541 ps, as `report_checks` on the repaired netlist showed. The logic of
-  both paths is short, and the delays are those of unbuffered nets.
+  box, and `repair_design` inserts no buffer before placement. The worst was
+  the gated read valid of the buffers in the decoder, one AND3x1 on the read
+  enables of all 512 buffer macros (2.56 pF), with -18,120 ps and -4,790 ps
+  after repair. The buffers missed by 2,732 ps on read address bit 0 of 256
+  macros, and the output unit by 764 ps on its write slot register, which
+  drove a write address bit of all 128 output macros.
+- Every RAM of the buffers and each quarter of an output plane now sits
+  behind `msn_sd_ram_group`, which registers the enables and addresses of its
+  own 6, 10 or 16 macros. The decoder presents these controls a cycle ahead,
+  and the buffers register a fill beat and write it a cycle later
+  (`doc/sd_decoder.rst`, Block buffers). A macro control pin is driven by one
+  flop, or by one AND2 that holds the macros idle in reset, with at most 16
+  macro loads (80 fF). Yosys `opt_merge` would merge the copies, which have
+  the same inputs, so their `always_ff` blocks carry `(* keep *)`, which
+  `read_slang` passes to the flops. The netlists hold all 896 control flops
+  of the buffers and all 96 of the output unit.
+- The buffers gained 7,047 flops, 6,144 of them the registered fill beat, and
+  21,511 cells. The output unit gained 95 flops. The worst path of the buffers
+  is now the write-back input through the write rotation to a macro data pin,
+  that of the output unit the decision input into the row check, and that of
+  the decoder the soft reset input through the schedule to `o_lof_frame`,
+  with both port budgets.
+- `repair_design` reported slew violations on 64 nets of the buffers, 16 of
+  the output unit and 83 of the decoder. It resized 3 cells of the decoder
+  and nothing else, and inserted no buffer, so every figure after repair
+  equals that of the Yosys netlist. The buffering of the layout flow has not
+  been run on these units. `repair_design -pre_placement`, tried by hand on
+  the output unit before the change, rebuffered the whole netlist (12,852
+  buffers on 81,823 nets), so the flow does not use it.
 - Cells and flops of the decoder include its 16 engines, the buffers and the
-  output unit. The shell alone has 1,607 cells and 479 flops.
+  output unit. The shell alone has 1,567 cells and 468 flops.
 - Like the HD encoder, the SD encoder passes `i_coded_ready` to
   `o_beat_ready` combinationally, so its worst path takes both port budgets.
 
