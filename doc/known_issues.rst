@@ -29,17 +29,27 @@ Not built or not run yet
   applied before sync, and the sets one pass and one block above it are
   rejected under traffic. A set rejected before sync, which the 16-engine
   form checked, is no longer tested.
-* The syndrome store and the window have no synthesis figures at product
-  size, and the full HD top has not been synthesized. One group of 64 index
-  units of the store ran out of 8 GB in ABC with the area script and did not
-  finish in 40 minutes with the speed script. A group built from 64 copies of
-  a one-unit module did synthesize, but Verilator could not compile the store
-  testbench built from it in useful time, so it is not in the design. The
-  window plane and band are built from a bank and a row module that are
-  synthesized once each, and these and the window output unit have figures.
-  The timing run of the plane was stopped after 50 minutes, and the band shell
-  and the window as a whole had not finished when the session ended. The
-  engine array meets 450 MHz by 84 ps in ``make synth``, on the flush input
+* The syndrome store has no synthesis figures at product size, and the full
+  HD top has not been synthesized. One group of 64 index units of the store
+  ran out of 8 GB in ABC with the area script and did not finish in 40 minutes
+  with the speed script. A group built from 64 copies of a one-unit module did
+  synthesize, but Verilator could not compile the store testbench built from
+  it in useful time, so it is not in the design.
+* The window plane and band meet 450 MHz in ``make synth
+  UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"`` only after
+  OpenROAD ``repair_design -pre_placement`` has buffered the nets that fan out
+  to their 1,024 bank and 64 row models. The plane then has 1,185 ps and the band 675 ps of slack.
+  Before repair they miss by 13,781 ps and 396 ps. Placement has not been run,
+  so wire loads are not in these figures, and the buffer trees of the plane
+  (9,447 buffers) will change once the banks are placed.
+* The timing run gives inputs their 30% budget as one path delay limit from
+  all data inputs, not as an input delay on each port, because OpenSTA did not
+  finish a unit with tens of thousands of input delays. The path reports show
+  a ``max_delay`` of 1,554 ps in place of an input external delay. Hold paths
+  from inputs take a matching minimum delay limit but are not reported. The
+  repair step uses the same budget, and the SD buffers, output unit and
+  decoder have not been repaired again since.
+* The engine array meets 450 MHz by 84 ps in ``make synth``, on the flush input
   with its 30% port budget through a conflict record. The conflict record on
   its own meets it by 894 ps, timed without port budgets because it has no
   registers.

@@ -165,7 +165,7 @@ slot commits in one cycle while the output reads a column tile per cycle
 | SD resets in mid-traffic (power-on, TX soft, RX soft, RX soft after an uncorrectable burst) | an APB access and a client word in the first cycle after each | an APB setup phase and a client handshake in the first cycle after each reset; after `i_rst_n` relock and every later word in order; after `RX_SRST` output and counters bit for bit with the model, also with two uncorrectable blocks of the burst in the decoder at the reset; after `TX_SRST` one loss of frame, relock and the words from the relock on in order | `make test` (`sd_rst_por`, `sd_tx_srst`, `sd_srst`, `sd_burst_srst`) |
 | SD PRBS31 end to end, 20 frames at 5.0 dB | no error | 1,650 PRBS31 words, the checker locked, 0 errors and no loss of lock, output and counters bit for bit with the model | `make test` (`sd_prbs`) |
 | HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` (`tb_msn_hd_window`, also run at 16 engines) |
-| Clock | 450 MHz on ASAP7 | met before placement by every HD unit with figures in the Synthesis tables (worst slack 84 ps, engine array) and by every SD unit (worst slack 576 ps, SD decoder, from the soft reset input to `o_lof_frame`). The SD buffers, output unit and decoder meet it with 1,259, 844 and 576 ps since their macro controls are registered per group of at most 16 macros. The syndrome store, the window plane, band and whole window and the full top have no figures | `make synth` |
+| Clock | 450 MHz on ASAP7 | met before placement by every HD unit with figures in the Synthesis tables (worst slack 84 ps, engine array) and by every SD unit (worst slack 576 ps, SD decoder, from the soft reset input to `o_lof_frame`). The SD buffers, output unit and decoder meet it with 1,259, 844 and 576 ps since their macro controls are registered per group of at most 16 macros. The window plane and band meet it with 1,185 and 675 ps after pre-placement buffering of the nets into their bank and row models. The syndrome store, the whole window and the full top have no figures | `make synth` |
 
 ### Build cost of the HD top-level testbench
 
@@ -225,7 +225,12 @@ to the measured value.
 `make synth` synthesizes each unit on its own with the Yosys step of the OpenROAD
 flow (`read_slang`, `syn/config.mk`) and times the netlist with OpenSTA at the ASAP7
 slow corner (RVT, SS) against a 2,220 ps clock. Clocks are ideal, and inputs and
-outputs each take 30% of the period (`syn/constraint.sdc`). The reset input is left
+outputs each take 30% of the period (`syn/constraint.sdc`). The timing run
+(`syn/sta.tcl`) applies the input share as one path delay limit of 70% of the
+period from all data inputs, which gives each input path the same slack as an
+input delay. OpenSTA keeps a search tag for every input delay, and its search
+time grows with the square of their number, so units with tens of thousands of
+input bits did not finish. The reset input is left
 out because its net is buffered only at placement. RAM wrappers map to
 `fakeregfile_128x64` macros, which are timed from their liberty model. Units take
 their product parameters (E = 64). Each unit leaves `timing.rpt` in
@@ -279,7 +284,12 @@ instance of its black boxes.
 The window plane and the band are built from small modules that they repeat
 many times, the flip plane bank (`msn_hd_window_bank`, 1,024 in each of the two
 planes) and the band row (`msn_hd_window_band_row`, 64 in the band). These are
-black boxes with timing models, so ABC maps each of them once.
+black boxes with timing models, so ABC maps each of them once. ABC does not see
+the pin loads of a black box, so the plane, the band and the whole window drive
+them from single small cells. `make synth` therefore also runs OpenROAD
+`repair_design -pre_placement` on these three units, which buffers such nets,
+and times them again (`repaired.rpt`, `REPAIRED` lines in `summary.txt`). Their
+rows give the figures after repair.
 
 These units are left out of the default `UNITS` because of their run time and
 memory, and they run by name, for example
@@ -299,11 +309,11 @@ pessimistic.
 | `msn_hd_engine_array` | `msn_hd_engine` (model), `msn_hd_conflict_record` | 3,102,522 | 118,151 | 0 | 84 | `i_flush` to `slot_record` of record 1, 34 levels (register to register 682) | 25 min | 3.0 GB |
 | `msn_hd_synd_group` | none | | 23,616 (RTL) | 0 | | not completed: ABC out of 8 GB | 8.5 min | 8.4 GB |
 | `msn_hd_syndrome_store` | `msn_hd_synd_group` (model) | | | | | not run, waits for the group | | |
-| `msn_hd_window_bank` | none | 607 | 104 | 1 | 1,186 | `i_commit_rd` to `valid_r`, 11 levels (register to register 1,853) | 15 s | 0.16 GB |
-| `msn_hd_window_plane` | `msn_hd_window_bank` (model) | | | 1,024 (RTL) | | not completed: timing run stopped after 50 minutes | 28 s | 0.20 GB |
-| `msn_hd_window_band_row` | none | 20,153 | 1,024 | 0 | 1,139 | `i_land_band` to a band register, 10 levels (register to register 1,942) | 1.5 min | 0.17 GB |
-| `msn_hd_window_band` | `msn_hd_window_band_row` (model) | | | | | timing run not finished at the end of the session | | |
-| `msn_hd_window_out` | none | 290,540 | 13,023 | 0 | 885 | `row_r` to `o_release`, 13 levels (register to register 1,049) | 47 min | 1.1 GB |
+| `msn_hd_window_bank` | none | 607 | 104 | 1 | 1,186 | `i_commit_rd` to `valid_r`, 11 levels (register to register 1,853) | 7 s | 0.16 GB |
+| `msn_hd_window_plane` | `msn_hd_window_bank` (model) | 631,057 | 106,508 | 1,024 | 1,185 | `i_clear_slot` to a bank clear input, 6 levels (register to register 1,721) | 11 s | 0.21 GB |
+| `msn_hd_window_band_row` | none | 20,153 | 1,024 | 0 | 1,139 | `i_land_band` to a band register, 10 levels (register to register 1,942) | 43 s | 0.17 GB |
+| `msn_hd_window_band` | `msn_hd_window_band_row` (model) | 1,290,293 | 65,594 | 0 | 675 | `i_release` to `o_col_fill_en`, 5 levels (register to register 1,573) | 1.5 min | 0.25 GB |
+| `msn_hd_window_out` | none | 290,540 | 13,023 | 0 | 885 | `row_r` to `o_release`, 13 levels (register to register 1,049) | 11 min | 1.1 GB |
 | `msn_hd_window` | `msn_hd_window_plane`, `msn_hd_window_band`, `msn_hd_window_out` | | | 2,368 (RTL) | | not run, waits for the plane and the band | | |
 
 Notes on these units:
@@ -346,9 +356,22 @@ Notes on these units:
   mapping and was stopped in ABC past 10 GB, and the band was stopped in ABC.
 - The output unit takes the rows of a beat from the two aligned groups of eight
   band rows that hold them, instead of selecting each row among all 128. This
-  brought its ABC input from 454,529 to 203,462 gates. Its timing run took 52
-  minutes. The timing run of the plane, with 1,024 bank models, had not
-  finished after 50 minutes and was stopped.
+  brought its ABC input from 454,529 to 203,462 gates.
+- The window rows come from `make synth UNITS="msn_hd_window_plane
+  msn_hd_window_band msn_hd_window"`. With one input delay per port, the timing
+  run of the output unit took 52 minutes, and that of the plane (66,594 inputs)
+  had not finished after 50 minutes. With the single input budget they take
+  59 s and 23 s (0.7 GB for the plane). The bank, the band row, the output
+  unit and two SD stages gave the same summary lines with both forms of the
+  budget, the conflict record gave its 894 ps again, and the bank and band row
+  models came out the same.
+- Before repair the plane missed the period by 13,781 ps, because the AND5
+  cell that decodes a slot drove four clear bits of every bank (4,096 pins,
+  2.4 pF), and each write address register drove 1,024 bank pins directly
+  (-12,615 ps register to register). The repair inserts 9,447 buffers in 36 nets. Resizing alone
+  left the plane at -12,615 ps. The band missed by 396 ps on an inverter that
+  drove all 64 band rows, and the repair inserts 178 buffers in 125 nets. The
+  two repairs and their timing runs took 1.9 minutes at 1.1 GB.
 - The RAM wrapper maps every array behind it to `fakeregfile_128x64` tiles
   under `MSN_ASAP7_MACROS`, whatever its size, so nothing reaches the flow's
   memory limit. In the window these are the data plane (8 banks of 576 x 512
