@@ -47,8 +47,9 @@ Not built or not run yet
   finish a unit with tens of thousands of input delays. The path reports show
   a ``max_delay`` of 1,554 ps in place of an input external delay. Hold paths
   from inputs take a matching minimum delay limit but are not reported. The
-  repair step uses the same budget, and the SD buffers, output unit and
-  decoder have not been repaired again since.
+  repair step uses the same budget. On the SD output unit it made the same
+  repair as before (no buffer, no resizing), and the SD buffers and decoder
+  have not been repaired again.
 * The engine array meets 450 MHz by 84 ps in ``make synth``, on the flush input
   with its 30% port budget through a conflict record. The conflict record on
   its own meets it by 894 ps, timed without port budgets because it has no
