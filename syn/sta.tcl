@@ -55,11 +55,14 @@ if { $env(STA_MODEL_OUT) ne "" } {
 # OpenSTA makes a search tag for every input delay and leaves the delay out of the tag hash,
 # so its search time grows with the square of the input count. The window plane, with 66,594
 # inputs, had not finished after 50 minutes. The budget is therefore one path delay limit from
-# all data inputs, which gives every input path the same slack as the input delay did.
+# all data inputs, which gives every input path the same slack as the input delay did. The
+# limit ends at register inputs and outputs, because a path delay limit alone would also end at
+# every unloaded pin.
 set budget_inputs [all_inputs -no_clocks]
+set budget_ends [concat [all_registers -data_pins] [all_outputs]]
 unset_input_delay -clock core_clock $budget_inputs
-set_max_delay [expr { $clk_period - $input_max }] -from $budget_inputs
-set_min_delay [expr { -$input_min }] -from $budget_inputs
+set_max_delay [expr { $clk_period - $input_max }] -from $budget_inputs -to $budget_ends
+set_min_delay [expr { -$input_min }] -from $budget_inputs -to $budget_ends
 
 # SUMMARY LINE
 proc register_name { pin } {
