@@ -35,13 +35,16 @@ Not built or not run yet
   with the speed script. A group built from 64 copies of a one-unit module did
   synthesize, but Verilator could not compile the store testbench built from
   it in useful time, so it is not in the design.
-* The window plane and band meet 450 MHz in ``make synth
+* The window plane, band and whole window meet 450 MHz in ``make synth
   UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"`` only after
   OpenROAD ``repair_design -pre_placement`` has buffered the nets that fan out
-  to their 1,024 bank and 64 row models. The plane then has 1,185 ps and the band 675 ps of slack.
-  Before repair they miss by 13,781 ps and 396 ps. Placement has not been run,
-  so wire loads are not in these figures, and the buffer trees of the plane
-  (9,447 buffers) will change once the banks are placed.
+  to their 1,024 bank and 64 row models. The plane then has 1,185 ps, the band
+  675 ps and the whole window 853 ps of slack, the last on a register path of
+  30 levels from the output unit to a fill read enable of the column plane.
+  Before repair the plane and the window miss by 13,781 ps and the band by
+  396 ps. Placement has not been run, so wire loads are not in these figures,
+  and the buffer trees (9,447 buffers in a plane, 161,097 in the whole
+  window) will change once the banks are placed.
 * The timing run gives inputs their 30% budget as one path delay limit from
   all data inputs, not as an input delay on each port, because OpenSTA did not
   finish a unit with tens of thousands of input delays. The path reports show

@@ -165,7 +165,7 @@ slot commits in one cycle while the output reads a column tile per cycle
 | SD resets in mid-traffic (power-on, TX soft, RX soft, RX soft after an uncorrectable burst) | an APB access and a client word in the first cycle after each | an APB setup phase and a client handshake in the first cycle after each reset; after `i_rst_n` relock and every later word in order; after `RX_SRST` output and counters bit for bit with the model, also with two uncorrectable blocks of the burst in the decoder at the reset; after `TX_SRST` one loss of frame, relock and the words from the relock on in order | `make test` (`sd_rst_por`, `sd_tx_srst`, `sd_srst`, `sd_burst_srst`) |
 | SD PRBS31 end to end, 20 frames at 5.0 dB | no error | 1,650 PRBS31 words, the checker locked, 0 errors and no loss of lock, output and counters bit for bit with the model | `make test` (`sd_prbs`) |
 | HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` (`tb_msn_hd_window`, also run at 16 engines) |
-| Clock | 450 MHz on ASAP7 | met before placement by every HD unit with figures in the Synthesis tables (worst slack 84 ps, engine array) and by every SD unit (worst slack 576 ps, SD decoder, from the soft reset input to `o_lof_frame`). The SD buffers, output unit and decoder meet it with 1,259, 844 and 576 ps since their macro controls are registered per group of at most 16 macros. The window plane and band meet it with 1,185 and 675 ps after pre-placement buffering of the nets into their bank and row models. The syndrome store, the whole window and the full top have no figures | `make synth` |
+| Clock | 450 MHz on ASAP7 | met before placement by every HD unit with figures in the Synthesis tables (worst slack 84 ps, engine array) and by every SD unit (worst slack 576 ps, SD decoder, from the soft reset input to `o_lof_frame`). The SD buffers, output unit and decoder meet it with 1,259, 844 and 576 ps since their macro controls are registered per group of at most 16 macros. The window plane, band and whole window meet it with 1,185, 675 and 853 ps after pre-placement buffering of the nets into their bank and row models. The syndrome store and the full top have no figures | `make synth` |
 
 ### Build cost of the HD top-level testbench
 
@@ -314,7 +314,7 @@ pessimistic.
 | `msn_hd_window_band_row` | none | 20,153 | 1,024 | 0 | 1,139 | `i_land_band` to a band register, 10 levels (register to register 1,942) | 43 s | 0.17 GB |
 | `msn_hd_window_band` | `msn_hd_window_band_row` (model) | 1,290,293 | 65,594 | 0 | 675 | `i_release` to `o_col_fill_en`, 5 levels (register to register 1,573) | 1.5 min | 0.25 GB |
 | `msn_hd_window_out` | none | 290,540 | 13,023 | 0 | 885 | `row_r` to `o_release`, 13 levels (register to register 1,049) | 11 min | 1.1 GB |
-| `msn_hd_window` | `msn_hd_window_plane`, `msn_hd_window_band`, `msn_hd_window_out` | | | 2,368 (RTL) | | not run, waits for the plane and the band | | |
+| `msn_hd_window` | `msn_hd_window_plane`, `msn_hd_window_band`, `msn_hd_window_out` | 3,352,282 | 306,544 | 2,368 | 853 | `u_out/row_r` to the fill read enable of a column plane bank, 30 levels (register to register) | 22 min | 3.3 GB |
 
 Notes on these units:
 
@@ -372,6 +372,17 @@ Notes on these units:
   left the plane at -12,615 ps. The band missed by 396 ps on an inverter that
   drove all 64 band rows, and the repair inserts 178 buffers in 125 nets. The
   two repairs and their timing runs took 1.9 minutes at 1.1 GB.
+- The whole window links the netlists of the two planes, the band and the
+  output unit with the bank and row models. Before repair it misses by the
+  same 13,781 ps in its column plane. Its repair buffers 246,635 nets with
+  161,097 buffers, since pre-placement buffering also splits the ordinary
+  nets of the output unit and the window shell, and took 7.6 minutes at
+  4.4 GB. The timing runs before and after repair took 2.8 and 2.7 minutes.
+  The whole `make synth` run of the three units took 52 minutes. The input
+  budget was then limited to register inputs and outputs, so that unloaded
+  pins are not timed as path ends, and the timing command run again by hand on
+  the netlists of that run gave the same summary lines and total negative
+  slack for the plane, the band, their black boxes and the repaired window.
 - The RAM wrapper maps every array behind it to `fakeregfile_128x64` tiles
   under `MSN_ASAP7_MACROS`, whatever its size, so nothing reaches the flow's
   memory limit. In the window these are the data plane (8 banks of 576 x 512
