@@ -368,7 +368,8 @@ Notes on these units:
 - Before repair the plane missed the period by 13,781 ps, because the AND5
   cell that decodes a slot drove four clear bits of every bank (4,096 pins,
   2.4 pF), and each write address register drove 1,024 bank pins directly
-  (-12,615 ps register to register). The repair inserts 9,447 buffers in 36 nets. Resizing alone
+  (-12,615 ps register to register). The repair inserts 9,447 buffers in 36
+  nets. A repair by hand without `-pre_placement`, which only resized cells,
   left the plane at -12,615 ps. The band missed by 396 ps on an inverter that
   drove all 64 band rows, and the repair inserts 178 buffers in 125 nets. The
   two repairs and their timing runs took 1.9 minutes at 1.1 GB.
