@@ -17,14 +17,16 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Werror-USERERR
 # Loops of more than 16 iterations stay loops in the C++ of the HD top-level testbench. Unrolled, the
 # loops over the 64 engines doubled the C++ and raised the front-end memory by half. The C++ is
 # compiled at -O1, which takes about a third longer than -O0 per file, where -Os takes five times
-# as long. The job count goes into -MAKEFLAGS too, because these flags replace the -j that Verilator
-# would otherwise pass to its make.
-HD_SIM_OPTS := --unroll-count 16 -MAKEFLAGS "-j$(JOBS) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+# as long.
+HD_SIM_OPTS := --unroll-count 16
+HD_CXX_OPTS := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 
 # Unit testbenches compile their C++ at -O1 too, because at Verilator's default -Os the engine array
 # testbench took 23 minutes on two jobs, against 13 minutes at -O1, most of it in one settle function
-# that stays at -O0 either way.
-UNIT_OPTS := -MAKEFLAGS "-j$(JOBS) OPT_FAST=-O1 OPT_GLOBAL=-O1"
+# that stays at -O0 either way. The job count goes into -MAKEFLAGS too, because these flags replace
+# the -j that Verilator would otherwise pass to its make.
+UNIT_CXX_OPTS := OPT_FAST=-O1 OPT_GLOBAL=-O1
+UNIT_OPTS := -MAKEFLAGS "-j$(JOBS) $(UNIT_CXX_OPTS)"
 
 # The 64 engines of the HD top-level testbench are verilated and compiled once (rtl/msn_hd_sim.vlt).
 # Verilator 5.052 compiles a marked module with parameters again for every instance, so the engine
@@ -33,6 +35,13 @@ UNIT_OPTS := -MAKEFLAGS "-j$(JOBS) OPT_FAST=-O1 OPT_GLOBAL=-O1"
 # flat, and at 64 engines it passed 4.2 GB.
 HD_SIM_VLT := rtl/msn_hd_sim.vlt
 VERILATOR_HD_HIER := --hierarchical $(HD_SIM_VLT)
+
+# Verilator 5.052 makes the two outputs of a hierarchical block separate targets of one rule, so a
+# parallel build can verilate the block twice at once and compile a header that the other run is
+# still writing. Builds with hierarchical blocks therefore verilate without --build, which verilates
+# each block once, and then run the generated makefile: $(call HIER_MAKE,folder,top,make options).
+VERILATOR_HIER := $(subst --binary,--cc --exe --main,$(VERILATOR_SIM))
+HIER_MAKE = $(MAKE) -C $(1) -f V$(2)_hier.mk -j$(JOBS) $(3) hier_build >> $(1)/build.log
 
 SD_F := rtl/msn_fec_sd.f
 SD_TOP := msn_fec_sd
@@ -152,8 +161,9 @@ $(BUILD)/unit/tb_msn_sd_decoder/run.ok: dv/tb/unit/tb_msn_sd_decoder.sv $(wildca
     dv/model/msn_sd_channel.py
 	mkdir -p $(BUILD)/unit/tb_msn_sd_decoder
 	$(PYTHON) dv/model/gen_sd_decoder_vectors.py --out $(BUILD)/unit/tb_msn_sd_decoder/vectors
-	$(VERILATOR_SIM) $(UNIT_OPTS) $(VERILATOR_SD_HIER) -f $(SD_F) $< --top-module tb_msn_sd_decoder \
+	$(VERILATOR_HIER) $(VERILATOR_SD_HIER) -f $(SD_F) $< --top-module tb_msn_sd_decoder \
 	  -Mdir $(BUILD)/unit/tb_msn_sd_decoder > $(BUILD)/unit/tb_msn_sd_decoder/build.log
+	$(call HIER_MAKE,$(BUILD)/unit/tb_msn_sd_decoder,tb_msn_sd_decoder,$(UNIT_CXX_OPTS))
 	for seed in $(SD_DECODER_SEEDS); do \
 	  $(BUILD)/unit/tb_msn_sd_decoder/Vtb_msn_sd_decoder +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    +seed=$$seed +vectors=$(BUILD)/unit/tb_msn_sd_decoder/vectors \
@@ -202,8 +212,9 @@ TB_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh) $(HD_F) dv/
 
 $(BUILD)/top/Vtb_msn_fec_hd: $(TB_SOURCES) $(HD_SIM_VLT)
 	mkdir -p $(BUILD)/top
-	$(VERILATOR_SIM) $(VERILATOR_HD_HIER) $(HD_SIM_OPTS) -f $(HD_F) -f dv/tb/tb.f --top-module tb_msn_fec_hd \
+	$(VERILATOR_HIER) $(VERILATOR_HD_HIER) $(HD_SIM_OPTS) -f $(HD_F) -f dv/tb/tb.f --top-module tb_msn_fec_hd \
 	  -GENGINES=$(ENGINES) -Mdir $(BUILD)/top > $(BUILD)/top/build.log
+	$(call HIER_MAKE,$(BUILD)/top,tb_msn_fec_hd,$(HD_CXX_OPTS))
 
 # SD TOP LEVEL
 SD_TB_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh) $(SD_F) dv/tb/tb_sd.f
@@ -213,8 +224,9 @@ top-sd: $(BUILD)/top_sd/Vtb_msn_fec_sd
 
 $(BUILD)/top_sd/Vtb_msn_fec_sd: $(SD_TB_SOURCES) $(SD_SIM_VLT)
 	mkdir -p $(BUILD)/top_sd
-	$(VERILATOR_SIM) $(VERILATOR_SD_HIER) -f $(SD_F) -f dv/tb/tb_sd.f --top-module tb_msn_fec_sd \
+	$(VERILATOR_HIER) $(VERILATOR_SD_HIER) -f $(SD_F) -f dv/tb/tb_sd.f --top-module tb_msn_fec_sd \
 	  -Mdir $(BUILD)/top_sd > $(BUILD)/top_sd/build.log
+	$(call HIER_MAKE,$(BUILD)/top_sd,tb_msn_fec_sd,)
 
 # CONFLICT RULES (outside CI)
 # Both conflict rules of the HD decoder model on the same generated frames, 1,000 frames per setting.
