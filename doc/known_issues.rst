@@ -107,29 +107,31 @@ inverted the condition of a parameter check, left the table because it no
 longer builds (the simulation builds now stop when a parameter check fires),
 and M55 was drawn in its place. Later draws leave parameter checks out.
 
-* M21 and M22 (deframer tracker) and M31 (PRBS31 checker
-  ``check_enable_r``) change a reset value, or a default, that no port can
-  show. They are proved equivalent from reset with SymbiYosys (test plan,
-  Mutants), so the table has no waiver left. M21 compares ``o_info_tag``
-  only while ``o_info_valid`` is high, and M22 compares ``o_info_hdr_err``
-  only while ``o_info_valid`` and ``o_info_emit`` are high, because the
-  deframer reads them only then.
+* M21 and M22 (deframer tracker), M31 (PRBS31 checker
+  ``check_enable_r``), M52 (SD decoder schedule ``old_valid_r``), M20
+  (aligner ``check_en_r2``) and M08 (ingress ``fetch_first_r``) change a
+  reset value, or a default, that no port can show. They are proved
+  equivalent from reset with SymbiYosys (test plan, Mutants), so the table
+  has no waiver and no known issue left. M21 compares ``o_info_tag`` only
+  while ``o_info_valid`` is high, and M22 compares ``o_info_hdr_err`` only
+  while ``o_info_valid`` and ``o_info_emit`` are high, because the deframer
+  reads them only then.
+* M52, M20 and M08 are proved by k-induction with lemmas that the proof
+  asserts along with the outputs. Every register is equal in the two copies,
+  with these exceptions:
+
+  - ``old_valid_r`` may differ while ``phase_r`` is ``TIMER_MAX`` (M52);
+  - ``check_en_r2``, ``check_en_r3`` and ``check_en_r4`` may differ while
+    the valid of their own stage is low (M20);
+  - ``fetch_first_r`` may differ while ``fetch_count_r`` is 0, and a queue
+    entry while its index is not below ``queue_count_r`` (M08).
 * M47 (SD encoder) changes only the condition of a parameter check that fires
   in neither form. It is proved equivalent by ``dv/mutants/eqy/M47.eqy``,
   which ``make mutants`` runs whenever the row survives.
-* M08 (ingress ``fetch_first_r``), M20 (aligner ``check_en_r2``) and M52
-  (SD decoder schedule ``old_valid_r``) each change a reset value that no
-  port can show. They are equivalent by argument (M08 and M20 also by a
-  lockstep simulation of the original against the mutant), with the
-  argument in the table. eqy cannot prove them, because it starts every
-  register from an arbitrary value. Their proofs from reset are in
-  ``dv/mutants/sby/`` but did not finish in an hour, so the rows stay listed
-  here and in the table's resolution column and do not fail the run. In each
-  of them the changed register differs between the copies for as long as the
-  state that hides it lasts, for example ``phase_r`` at ``TIMER_MAX`` until
-  the first tick in M52. Signal correspondence cannot merge the registers
-  that this register reaches, so PDR must find the invariant over all of
-  them.
+* Without the lemmas, the proofs of M52, M20 and M08 (ABC's signal
+  correspondence and PDR) did not finish in an hour. Signal correspondence
+  cannot merge the registers that the changed register reaches, so PDR had
+  to find the invariant over all of them.
 * M08 is equivalent only with ``o_head_data`` read while ``o_head_valid`` is
   high. After a reset the queue loads words in the order of the wrong
   ``fetch_first_r`` into entries beyond its count, where ``o_head_data``
@@ -142,10 +144,9 @@ and M55 was drawn in its place. Later draws leave parameter checks out.
 * M39, M40 and M41 (engine array) are killed.
 
 The proof times below are those of ``dv/mutants/run_mutants.py --only``,
-the runner of ``make mutants``, for the rows that pass. The rows that did
-not finish ran by hand with the same proof files, except that their ABC
-script ran only one of the two correspondence passes, on a machine whose
-load average was near 20 on 8 cores.
+the runner of ``make mutants``. The hour-long runs without lemmas were made
+by hand with ABC's signal correspondence and PDR, on a machine whose load
+average was near 20 on 8 cores.
 
 ===  ==========================  =====  ==========================================
 Row  Module                      Tasks  Result
@@ -153,12 +154,9 @@ Row  Module                      Tasks  Result
 M21  ``msn_rx_deframe_tracker``  2      PASS in 5 s
 M22  ``msn_rx_deframe_tracker``  2      PASS in 5 s
 M31  ``msn_prbs_checker``        1      PASS in 42 s
-M52  ``msn_sd_dec_schedule``     1      9 of 10 outputs proved in an hour,
-                                        ``o_claim_age`` undecided
-M20  ``msn_rx_aligner``          2      1 of 10 outputs proved in an hour in
-                                        each task
-M08  ``msn_tx_ingress``          1      9 of 11 checks proved in an hour, the
-                                        two head words undecided
+M52  ``msn_sd_dec_schedule``     1      PASS in 1 s (k-induction, yices)
+M20  ``msn_rx_aligner``          2      PASS in 197 s (k-induction, yices)
+M08  ``msn_tx_ingress``          1      PASS in 138 s (k-induction, Bitwuzla)
 ===  ==========================  =====  ==========================================
 
 ``make mutants`` has not been timed on the whole table at eight jobs. Run row

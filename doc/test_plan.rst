@@ -758,6 +758,18 @@ the row survives. The proof works as follows:
   complete. Every task must report PASS. A counterexample, an undecided
   result or the one-hour limit fails the row, and so does a missing ``sby``
   or ``yosys-abc``.
+* An entry can name lemmas instead, for a register that differs between the
+  copies while some state hides it. Each copy is then flattened and every
+  register of it is compared in every cycle, the reset cycle included. A
+  register named by a lemma may differ while the lemma's condition holds,
+  and a lemma can name a bit range of a register. The proof is k-induction
+  with ``smtbmc``, at depth 2 and with yices unless the entry gives its own
+  depth or solver. A missing solver fails the row.
+* In such a proof the mutant reads the original's value of every register
+  that must be equal, the ports and the lemma registers aside. This is
+  sound because that equality is asserted from the first cycle, so the first
+  cycle in which it fails is still a counterexample. It keeps the solver from
+  having to prove the two copies of the logic equal.
 * Before the proof runs, the runner writes it afresh from the current RTL and
   fails the row if the committed file differs, so a port added later cannot
   go unchecked.
@@ -768,6 +780,12 @@ inputs, or an internal signal cut to one free value that both copies share.
 The resolution column names every narrowing of its row. We checked by hand
 that the miter can fail. Without the ``o_info_valid`` condition of M21, or
 without the ``o_info_emit`` term of M22, the proof gives a counterexample.
+Without the ``phase_r`` condition of its lemma, the M52 proof fails at step
+1, and so does it against a copy whose ``phase_r`` is reset to 0. The M08
+proof fails at step 1 without the ``fetch_count_r`` condition. Without the
+conditions on the queue entries of M08, or without the condition on
+``check_en_r4`` of M20 (SD task), the induction step fails and the proof
+ends undecided.
 
 Cover points
 ------------
