@@ -48,6 +48,16 @@ ALL_MODELS := $(sort $(foreach unit,$(TOP_UNITS) $(ALL_BOXES),$(MODELS_$(unit)))
 FLAT_ARGS := SYNTH_HIERARCHICAL=0 SYNTH_ARGS="-noabc -noshare"
 $(foreach unit,$(TOP_UNITS) $(filter-out msn_hd_engine msn_hd_conflict_record msn_sd_engine,$(ALL_BOXES)), \
   $(eval FLOW_ARGS_$(unit) := $(FLAT_ARGS)))
+# ABC did not finish a whole store group in 40 minutes, so the group is cut before mapping into
+# the cones of its 64 index units (41 bits of the next value of each slot register), and ABC
+# maps them one at a time. The store shell is cut in the same way into the own terms, hit
+# vectors and read select of each engine and the check terms of each eight index units.
+# A unit with its own synthesis script names the script first and then the files it uses.
+SYNTH_FILES_msn_hd_synd_group := $(PROJECT_ROOT)/syn/synth_partition.tcl partition.py
+FLOW_ARGS_msn_hd_synd_group += SYNTH_PARTITION="*.synd_nxt 41"
+SYNTH_FILES_msn_hd_syndrome_store := $(SYNTH_FILES_msn_hd_synd_group)
+FLOW_ARGS_msn_hd_syndrome_store += \
+  SYNTH_PARTITION="u_commit.o_own_synd 41 u_commit.o_*_hits 512 g_read?%?.unit 0 check_index_nonzero_r 8"
 # The register block has over 1,300 ports, more than the pin slots of a die at 50% use.
 PNR_ARGS_msn_regs := CORE_UTILIZATION=30
 $(foreach unit,$(SD_UNITS) $(BLACKBOXES_msn_sd_decoder) $(BLACKBOXES_msn_sd_engine), \
@@ -95,13 +105,15 @@ synth: $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(UNITS))) \
 
 # OpenSTA reads no parameters, so the ones Yosys writes on black box instances are removed.
 $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(ALL_UNITS))): $(WORK)/%/timing.rpt: \
-  $(RTL_FILES) config.mk constraint.sdc sta.tcl \
+  $(RTL_FILES) config.mk constraint.sdc sta.tcl $$(SYNTH_FILES_$$*) \
   $$(foreach box,$$(BLACKBOXES_$$*),$(WORK)/$$(box)/timing.rpt)
 	mkdir -p $(WORK)/$*
 	cd $(WORK)/$* && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PROJECT_ROOT)/syn/config.mk \
 	  DESIGN_NAME=$* WORK_HOME=$(WORK)/$* SYNTH_BLACKBOXES="$(BLACKBOXES_$*)" \
 	  FILE_LIST=$(or $(FILE_LIST_$*),rtl/msn_fec_hd.f) \
-	  VERILOG_TOP_PARAMS="$(PARAMS_$*)" $(FLOW_ARGS_$*) $(WORK)/$*/results/asap7/$*/base/1_2_yosys.v \
+	  VERILOG_TOP_PARAMS="$(PARAMS_$*)" $(FLOW_ARGS_$*) \
+	  $(if $(SYNTH_FILES_$*),SYNTH_SCRIPT=$(firstword $(SYNTH_FILES_$*))) \
+	  $(WORK)/$*/results/asap7/$*/base/1_2_yosys.v \
 	  > $(WORK)/$*/synth.log
 	perl -0pe 's/ #\(\n(\s*\.\w+\(\d+\x27b[01]+\),?\n)+\s*\)/ /g' \
 	  $(WORK)/$*/results/asap7/$*/base/1_2_yosys.v > $(WORK)/$*/netlist.v
