@@ -31,10 +31,15 @@ Not built or not run yet
   form checked, is no longer tested.
 * The syndrome store has no synthesis figures at product size, and the full
   HD top has not been synthesized. One group of 64 index units of the store
-  ran out of 8 GB in ABC with the area script and did not finish in 40 minutes
-  with the speed script. A group built from 64 copies of a one-unit module did
-  synthesize, but Verilator could not compile the store testbench built from
-  it in useful time, so it is not in the design.
+  meets 450 MHz with 488 ps in ``make synth UNITS=msn_hd_synd_group``, where
+  the flow cuts it into its index units before ABC. As one module it ran out
+  of 8 GB in ABC with the area script and did not finish in 40 minutes with
+  the speed script. The store shell with the groups as black boxes ran out of
+  7 GB in Yosys before technology mapping, so the cut that the flow also
+  applies to the shell was checked only at E = 8. A group built from 64
+  copies of a one-unit module also synthesized, but Verilator could not
+  compile the store testbench built from it in useful time, so it is not in
+  the design.
 * The window plane, band and whole window meet 450 MHz in ``make synth
   UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"`` only after
   OpenROAD ``repair_design -pre_placement`` has buffered the nets that fan out

@@ -165,7 +165,7 @@ slot commits in one cycle while the output reads a column tile per cycle
 | SD resets in mid-traffic (power-on, TX soft, RX soft, RX soft after an uncorrectable burst) | an APB access and a client word in the first cycle after each | an APB setup phase and a client handshake in the first cycle after each reset; after `i_rst_n` relock and every later word in order; after `RX_SRST` output and counters bit for bit with the model, also with two uncorrectable blocks of the burst in the decoder at the reset; after `TX_SRST` one loss of frame, relock and the words from the relock on in order | `make test` (`sd_rst_por`, `sd_tx_srst`, `sd_srst`, `sd_burst_srst`) |
 | SD PRBS31 end to end, 20 frames at 5.0 dB | no error | 1,650 PRBS31 words, the checker locked, 0 errors and no loss of lock, output and counters bit for bit with the model | `make test` (`sd_prbs`) |
 | HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` (`tb_msn_hd_window`, also run at 16 engines) |
-| Clock | 450 MHz on ASAP7 | met before placement by every HD unit with figures in the Synthesis tables (worst slack 84 ps, engine array) and by every SD unit (worst slack 576 ps, SD decoder, from the soft reset input to `o_lof_frame`). The SD buffers, output unit and decoder meet it with 1,259, 844 and 576 ps since their macro controls are registered per group of at most 16 macros. The window plane, band and whole window meet it with 1,185, 675 and 853 ps after pre-placement buffering of the nets into their bank and row models. The syndrome store and the full top have no figures | `make synth` |
+| Clock | 450 MHz on ASAP7 | met before placement by every HD unit with figures in the Synthesis tables (worst slack 84 ps, engine array) and by every SD unit (worst slack 576 ps, SD decoder, from the soft reset input to `o_lof_frame`). The SD buffers, output unit and decoder meet it with 1,259, 844 and 576 ps since their macro controls are registered per group of at most 16 macros. The window plane, band and whole window meet it with 1,185, 675 and 853 ps after pre-placement buffering of the nets into their bank and row models. The store group meets it with 488 ps (1,836 ps register to register) after it was cut into its index units for ABC. The syndrome store and the full top have no figures | `make synth` |
 
 ### Build cost of the HD top-level testbench
 
@@ -298,19 +298,38 @@ They and their black boxes are synthesized flat, without the SAT-based sharing
 pass (`FLAT_ARGS`), because sharing ran for over ten minutes on the array shell
 without finishing. They keep the ABC speed script. The area script was tried
 and ran out of 8 GB in ABC on a store group and on the window output unit.
-The rows of the store group and the store are from earlier runs. Run time and
-peak memory are those of the Yosys step on a shared machine, which ran at a
-load of 15 to 30 on its 8 cores during these runs, so the times are
+Run time and peak memory are those of the Yosys step on a shared machine, which
+ran at a load of 15 to 30 on its 8 cores during these runs, so the times are
 pessimistic.
 
 | Unit | Black boxes | Cells | Flops | Macros | Worst slack (ps) | Worst path | Yosys time | Yosys peak memory |
 |---|---|---:|---:|---:|---:|---|---:|---:|
 | `msn_hd_conflict_record` | none | 83,818 | 0 | 0 | 894 | `i_valid` to `o_record`, 30 levels | 59 min | 1.3 GB |
 | `msn_hd_engine_array` | `msn_hd_engine` (model), `msn_hd_conflict_record` | 3,102,522 | 118,151 | 0 | 84 | `i_flush` to `slot_record` of record 1, 34 levels (register to register 682) | 25 min | 3.0 GB |
-| `msn_hd_synd_group` | none | | 23,616 (RTL) | 0 | | not completed: ABC out of 8 GB | 8.5 min | 8.4 GB |
-| `msn_hd_syndrome_store` | `msn_hd_synd_group` (model) | | | | | not run, waits for the group | | |
+| `msn_hd_synd_group` | none | 619,238 | 23,616 | 0 | 488 | `i_clear` to a slot register, 9 levels (register to register 1,836) | 23 min | 2.4 GB |
+| `msn_hd_syndrome_store` | `msn_hd_synd_group` (model) | | | | | not completed: Yosys out of 7 GB in the fine-grained passes, before the cut | 2.5 min | 6.2 GB |
 | `msn_hd_window_bank` | none | 607 | 104 | 1 | 1,186 | `i_commit_rd` to `valid_r`, 11 levels (register to register 1,853) | 7 s | 0.16 GB |
 | `msn_hd_window_plane` | `msn_hd_window_bank` (model) | 631,057 | 106,508 | 1,024 | 1,185 | `i_clear_slot` to a bank clear input, 6 levels (register to register 1,721) | 11 s | 0.21 GB |
+ABC does not finish a store group as one module, so the group and the store
+shell are cut into slices before technology mapping by their own synthesis
+script (`syn/synth_partition.tcl`, selected by `SYNTH_FILES_<unit>`). After the
+fine-grained passes, the flat netlist is written out and `syn/partition.py`
+gives each cell to the slice whose input cone holds it. A cone ends at the
+output ports and at black boxes. Yosys `submod` then moves every slice into a
+module of its own, and ABC maps these modules one at a time. The slices are
+listed in `SYNTH_PARTITION`:
+
+- the group is cut into its 64 index units (41 bits of each slot register),
+- the store shell is cut into the own terms, hit vectors and read select of
+  each engine and the check terms of each eight index units.
+
+The slices stay as submodules in the netlist, and the timing run reads them as
+they are. The cones were first traced with Yosys `select %ci*`, which rescans
+the module for every logic level, and the 64 slices of a group were not done
+after 11 minutes. The wires are split into bits before the cut, because with
+whole wires as submodule ports a small test group of four index units came out
+of ABC with 40% more cells.
+
 | `msn_hd_window_band_row` | none | 20,153 | 1,024 | 0 | 1,139 | `i_land_band` to a band register, 10 levels (register to register 1,942) | 43 s | 0.17 GB |
 | `msn_hd_window_band` | `msn_hd_window_band_row` (model) | 1,290,293 | 65,594 | 0 | 675 | `i_release` to `o_col_fill_en`, 5 levels (register to register 1,573) | 1.5 min | 0.25 GB |
 | `msn_hd_window_out` | none | 290,540 | 13,023 | 0 | 885 | `row_r` to `o_release`, 13 levels (register to register 1,049) | 11 min | 1.1 GB |
@@ -336,10 +355,24 @@ Notes on these units:
 - The syndrome store in one piece ran out of its 8 GB limit after 4.5 minutes
   in the coarse passes (6.7 GB resident). Its index units are built as eight
   groups of 64 (`msn_hd_synd_group`), each with 23,616 flops of stored
-  syndromes and its own crossing map, and the group is the black box. One
-  group needs 1.4 GB up to technology mapping. ABC then ran for 40 minutes with
-  the speed script without finishing, and the area script ran out of 8 GB in
-  ABC after 8.5 minutes.
+  syndromes and its own crossing map, and the group is the black box. As one
+  module, the group did not finish ABC in 40 minutes with the speed script, and
+  the area script ran out of 8 GB. Cut into its 64 index units, it took
+  17 minutes in ABC (about 9,600 cells per unit). Its row was measured by the
+  timing command of `make synth UNITS=msn_hd_synd_group`, run by hand on the
+  netlist without writing the timing model (1.5 minutes). The full timing run,
+  which also writes the model, had not finished after 13 minutes at 3.4 GB and
+  was stopped, so the group model that the store needs was not written.
+- The store shell (ingest, commit, read and check logic, with the eight groups
+  as black boxes) ran out of the 7 GB address space limit of its Yosys run
+  after 2.5 minutes, in the fine-grained passes and so before it could be cut.
+  The cut of the shell was run only by hand, on the fine-grained netlist of a
+  store with E = 8 (823,974 cells), where 702,407 cells fell into the 88
+  slices. ABC and the timing run were not run on it.
+- The inverted clear of each slot feeds all 64 index units of a group. It is
+  placed in the last slice, where ABC sees one unit of load, so a single
+  `BUFx2` drives 324 pins with 548 ps of delay on the worst path. The group
+  still meets the period by 488 ps, so it is not repaired.
 - A group built from 64 copies of a module for one index unit was tried, with
   the own terms and hit vectors of the commit unit split per engine in the same
   way. The index unit synthesized in 1.8 minutes to 9,523 cells and 369 flops
