@@ -245,8 +245,10 @@ def main():
     workers = max(1, args.jobs // 2)
     if shutil.which("ccache"):
         os.environ.setdefault("OBJCACHE", "ccache")
-    # The product-size testbenches start first, so that the long builds overlap the short ones
-    order = sorted(rows, key=lambda row: row["test"].split(":")[-1] not in SLOW_FIRST)
+    # The product-size testbenches and the rows with a proof start first, so that the long builds
+    # and proofs overlap the short rows
+    order = sorted(rows, key=lambda row: row["test"].split(":")[-1] not in SLOW_FIRST
+                   and not re.search(r"dv/mutants/(eqy|sby)/", row.get("resolution") or ""))
     with ThreadPoolExecutor(max_workers=workers) as pool:
         done = dict(zip((row["id"] for row in order),
                         pool.map(lambda row: run_one(row, build, 2, args.build_limit, args.run_limit),
