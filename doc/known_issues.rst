@@ -20,11 +20,14 @@ Not built or not run yet
   ``sd_rx_cfg_traffic`` leave it unchecked. The counter wrap at 2^64 is tested
   only in ``tb_msn_perf_mon``.
 * Every HD top-level test builds with 64 engines, and the 16-engine top
-  build is gone. On a clean clone of the final tree, ``make top top-sd
-  model`` passed all 105 HD and 21 SD top-level tests and the 151 model
-  tests. The 13 HD tests added since (``rx_rate_w8_<m>_<t>`` and
-  ``rx_mode_lost_noisy``) passed in a run of their own on the current tree,
-  and the full list has not been run since.
+  build is gone. In the latest dry run of ``.ci/run``, on a clean clone with
+  the RTL and tests of the final tree, all 118 HD and 21 SD top-level tests
+  passed, the 13 added HD tests (``rx_rate_w8_<m>_<t>`` and
+  ``rx_mode_lost_noisy``) among them.
+* ``.ci/run`` passed in 62 minutes in its latest dry run, on a machine that
+  other work shared, against the 60 minutes aimed at. The runner's order
+  with the proof rows first and the proofs of M08, M20 and M52 came after
+  that run and have not been through a dry run.
 * ``rx_cfg_limit_<m>`` now takes its legal path: the set at the limit is
   applied before sync, and the sets one pass and one block above it are
   rejected under traffic. A set rejected before sync, which the 16-engine
@@ -78,7 +81,8 @@ Not built or not run yet
   have not been laid out, and the gate-level test of a synthesized netlist has
   not been run.
 * ``tb_msn_hd_engine_array`` runs at 16 engines, for the reason given in the
-  test plan. The unit testbenches build with fully unrolled loops, as before.
+  test plan. The unit testbenches build with fully unrolled loops, as before,
+  and compile their C++ at ``-O1``.
 * The 45 decoder runs at the product configuration (``dec_<m>_<t>_<rate>``,
   every HD mode at W = 7 and two passes over 100 frames at three error rates)
   are split between ``make test`` (the 15 middle rates, which pass) and
@@ -164,11 +168,10 @@ M20  ``msn_rx_aligner``          2      PASS in 197 s (k-induction, yices)
 M08  ``msn_tx_ingress``          1      PASS in 138 s (k-induction, Bitwuzla)
 ===  ==========================  =====  ==========================================
 
-``make mutants`` has not been timed on the whole table at eight jobs. Run row
-by row with ``dv/mutants/run_mutants.py --only`` on a machine shared with
-other builds, the 49 rows that finished took 154 minutes in total, an engine
-array row with the flat engines 41 minutes, and the eqy proof of M47 26
-minutes of processor time.
+In the latest dry run of ``.ci/run`` (table as it was before M08, M20 and
+M52 were proved), ``make mutants`` took 19 minutes at eight jobs, 60 minutes
+of row time in all. An engine array row took 7 to 8 minutes and the eqy
+proof of M47 7.5 minutes.
 
 Weaknesses
 ----------
@@ -188,13 +191,14 @@ Weaknesses
   (8) also runs at GF(2^4) in the formal check, so all three keep their
   parameters and are compiled per instance.
 * The 64-engine HD testbench build still takes longer than the 15 minutes
-  aimed at. With the engine compiled once, its generated C++ fell from 330 MB
-  to 222 MB, but on the loaded shared machine it took 38 minutes (figures in
-  the README). Its test sequence compiles into one coroutine of about 19 MB of
-  C++, because Verilator inlines every register access task and cannot leave a
-  task that uses testbench variables out of line. That file finished
-  compiling 5 minutes after the other 157 at eight jobs.
-* The engine array meets 450 MHz before placement with 86 ps of slack, on a
+  aimed at. In the latest dry run of ``.ci/run`` it was ready 20.5 minutes
+  after the start, beside the SD builds and, at a lower priority, lint and
+  the unit testbenches. Its test sequence compiles into one coroutine of
+  about 19 MB of C++, because Verilator inlines every register access task
+  and refuses to leave a task that uses testbench variables out of line
+  (``/*verilator no_inline_task*/`` stops with an IMPURE error), and that one
+  file takes about 8 minutes of the build.
+* The engine array meets 450 MHz before placement with 84 ps of slack, on a
   path from ``i_flush`` with a 30% port budget through a conflict record. The
   top level has to check that budget.
 * Every block whose own header was a header error is output as

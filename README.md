@@ -185,18 +185,38 @@ shared 8-core machine with other builds running.
 | `--unroll-count 16`, `-O1` (`.ci/run`) | 11 min, 3.9 GB | 330 MB | 10.3 min on one job | `regs_reset` in 3.4 s |
 | Engine as a hierarchical block, `-O1` (`.ci/run`) | 8.4 min, 1.6 GB, after 0.5 min for the engine | 230 MB in 185 files, and 2.6 MB in 11 files for the engine | 8.4 min at eight jobs | `regs_reset` in 2.4 s (shared machine) |
 
-The last build took 17 minutes from the start of `.ci/run`, against about 22
+The last build took 17 minutes from the start of `.ci/run` in one dry run and
+20.5 in the latest, beside lint and the unit testbenches, against about 22
 before. Its test sequence is about 19 MB of C++ in one function and sets the
 compile time, because Verilator inlines every register access task. Per file,
 `-O1` compiles about a third slower than `-O0` and five times faster than
 `-Os`. The conflict record, the syndrome group and the window plane are still
 compiled per instance (Known issues, Weaknesses).
 
-A dry run of `.ci/run` on a clean clone with an empty HOME passed in 99
-minutes on the 8-core machine while other synthesis and test runs shared it,
-over the hour aimed at. Of that, the builds took 17 minutes, lint, the unit
-testbenches and the top-level tests about 35, elaboration 6 and `make mutants`
-41, where each engine array row takes about 19 minutes.
+`.ci/run` starts the three product-size builds first, with lint, the unit
+testbenches and the model tests beside them at a lower priority, then runs the
+top-level tests of both builds together with the elaboration, and
+`make mutants` last. The unit testbenches compile at `-O1`, which brought the
+engine array testbench from 23 to 13 minutes on two jobs. Verilator 5.052
+gives the two outputs of a hierarchical block two separate targets of one
+make rule, so a parallel build could verilate the SD engine twice at once and
+compile a header that the other run was still writing. This failed the SD top
+build in one dry run. The builds with hierarchical blocks now verilate
+without `--build`, which verilates each block once, and run the generated
+makefile afterwards.
+
+A dry run of `.ci/run` on a clean clone with an empty HOME passed in 62
+minutes on the 8-core machine, which a synthesis run and formal proofs of
+other work shared (peak use of the machine 21.8 GB, of which the run took
+about 14). The HD top-level testbench was ready after 20.5 minutes, lint, the
+unit testbenches and the model tests ended after 31.5, the 118 HD and 21 SD
+top-level tests and the elaboration after 43, and `make mutants` took the last
+19 minutes (45 killed, 4 proved equivalent, 3 listed, 0 unresolved), with
+engine array rows of 7 to 8 minutes against 19 before. The eqy proof of M47
+(7.5 minutes) started last and ended the run. The mutant runner now starts
+the rows with a proof first, and the three rows proved since (M08, M20 and
+M52, at most 3.7 minutes each) replace the three listed ones, but that order
+has not been through a dry run yet.
 
 ### HD latency per mode
 
