@@ -381,7 +381,7 @@ Notes on these units:
   17 minutes in ABC (about 9,600 cells per unit). Its row was measured by the
   timing command of `make synth UNITS=msn_hd_synd_group`, run by hand on the
   netlist without writing the timing model (1.5 minutes). The full timing run,
-  which also writes the model, had not finished after 13 minutes at 3.4 GB and
+  which also writes the model, had not finished after 19 minutes at 3.5 GB and
   was stopped, so the group model that the store needs was not written.
 - The store shell (ingest, commit, read and check logic, with the eight groups
   as black boxes) ran out of the 7 GB address space limit of its Yosys run
