@@ -322,14 +322,6 @@ Run time and peak memory are those of the Yosys step on a shared machine, which
 ran at a load of 15 to 30 on its 8 cores during these runs, so the times are
 pessimistic.
 
-| Unit | Black boxes | Cells | Flops | Macros | Worst slack (ps) | Worst path | Yosys time | Yosys peak memory |
-|---|---|---:|---:|---:|---:|---|---:|---:|
-| `msn_hd_conflict_record` | none | 83,818 | 0 | 0 | 894 | `i_valid` to `o_record`, 30 levels | 59 min | 1.3 GB |
-| `msn_hd_engine_array` | `msn_hd_engine` (model), `msn_hd_conflict_record` | 3,102,522 | 118,151 | 0 | 84 | `i_flush` to `slot_record` of record 1, 34 levels (register to register 682) | 25 min | 3.0 GB |
-| `msn_hd_synd_group` | none | 619,238 | 23,616 | 0 | 488 | `i_clear` to a slot register, 9 levels (register to register 1,836) | 23 min | 2.4 GB |
-| `msn_hd_syndrome_store` | `msn_hd_synd_group` (model) | | | | | not completed: Yosys out of 7 GB in the fine-grained passes, before the cut | 2.5 min | 6.2 GB |
-| `msn_hd_window_bank` | none | 607 | 104 | 1 | 1,186 | `i_commit_rd` to `valid_r`, 11 levels (register to register 1,853) | 7 s | 0.16 GB |
-| `msn_hd_window_plane` | `msn_hd_window_bank` (model) | 631,057 | 106,508 | 1,024 | 1,185 | `i_clear_slot` to a bank clear input, 6 levels (register to register 1,721) | 11 s | 0.21 GB |
 ABC does not finish a store group as one module, so the group and the store
 shell are cut into slices before technology mapping by their own synthesis
 script (`syn/synth_partition.tcl`, selected by `SYNTH_FILES_<unit>`). After the
@@ -350,6 +342,14 @@ after 11 minutes. The wires are split into bits before the cut, because with
 whole wires as submodule ports a small test group of four index units came out
 of ABC with 40% more cells.
 
+| Unit | Black boxes | Cells | Flops | Macros | Worst slack (ps) | Worst path | Yosys time | Yosys peak memory |
+|---|---|---:|---:|---:|---:|---|---:|---:|
+| `msn_hd_conflict_record` | none | 83,818 | 0 | 0 | 894 | `i_valid` to `o_record`, 30 levels | 59 min | 1.3 GB |
+| `msn_hd_engine_array` | `msn_hd_engine` (model), `msn_hd_conflict_record` | 3,102,522 | 118,151 | 0 | 84 | `i_flush` to `slot_record` of record 1, 34 levels (register to register 682) | 25 min | 3.0 GB |
+| `msn_hd_synd_group` | none | 619,238 | 23,616 | 0 | 488 | `i_clear` to a slot register, 9 levels (register to register 1,836) | 23 min | 2.4 GB |
+| `msn_hd_syndrome_store` | `msn_hd_synd_group` (model) | | | | | not completed: Yosys out of 7 GB in the fine-grained passes, before the cut | 2.5 min | 6.2 GB |
+| `msn_hd_window_bank` | none | 607 | 104 | 1 | 1,186 | `i_commit_rd` to `valid_r`, 11 levels (register to register 1,853) | 7 s | 0.16 GB |
+| `msn_hd_window_plane` | `msn_hd_window_bank` (model) | 631,057 | 106,508 | 1,024 | 1,185 | `i_clear_slot` to a bank clear input, 6 levels (register to register 1,721) | 11 s | 0.21 GB |
 | `msn_hd_window_band_row` | none | 20,153 | 1,024 | 0 | 1,139 | `i_land_band` to a band register, 10 levels (register to register 1,942) | 43 s | 0.17 GB |
 | `msn_hd_window_band` | `msn_hd_window_band_row` (model) | 1,290,293 | 65,594 | 0 | 675 | `i_release` to `o_col_fill_en`, 5 levels (register to register 1,573) | 1.5 min | 0.25 GB |
 | `msn_hd_window_out` | none | 290,540 | 13,023 | 0 | 885 | `row_r` to `o_release`, 13 levels (register to register 1,049) | 11 min | 1.1 GB |
