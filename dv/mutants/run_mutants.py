@@ -85,8 +85,26 @@ def stop(process):
     process.wait()
 
 
+def tidy(work):
+    """Keeps a row's top-level logs and removes its copy, builds and proof folders, so that the
+    table's rows together take no more disk than the rows running at once."""
+    for path in work.iterdir():
+        if path.is_dir():
+            shutil.rmtree(path, ignore_errors=True)
+        elif path.suffix != ".log":
+            path.unlink()
+
+
 def run_one(row, build, jobs, build_limit, run_limit):
     work = build / row["id"]
+    try:
+        return run_row(row, work, jobs, build_limit, run_limit)
+    finally:
+        if work.exists():
+            tidy(work)
+
+
+def run_row(row, work, jobs, build_limit, run_limit):
     copy_tree(work)
     if not plant(row, work):
         return report(row, "gone", "line no longer matches the table", 0.0)
