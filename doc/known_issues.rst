@@ -109,19 +109,24 @@ lists none.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 52 rows over 18 units. Rows whose lines only
+``dv/mutants/mutants.tsv`` holds 53 rows over 18 units. Rows whose lines only
 moved keep their text with the new line number, and M13 follows the deframer
-gearbox line that is now written per bit plane. M45, a scheduler row that
-inverted the condition of a parameter check, left the table because it no
-longer builds (the simulation builds now stop when a parameter check fires),
-and M55 was drawn in its place. Later draws leave parameter checks out.
+gearbox line that is now written per bit plane. M12 and M26 were killed and
+left the table when their lines were removed from the RTL. M45, a scheduler
+row that inverts the condition of the scheduler's engine-count check, once
+left the table because the check then fires on the shipping E = 64 and no
+build of the scheduler exists; M55 was drawn in its place. M45 is back with
+its original fault as an extra row, and M55 stays. M45 is waived, the only
+waiver of the table: every build with it stops at that elaboration check, so
+no test can run on it, and it is not equivalent. Later draws leave parameter
+checks out.
 
 * M21 and M22 (deframer tracker), M31 (PRBS31 checker
   ``check_enable_r``), M52 (SD decoder schedule ``old_valid_r``), M20
   (aligner ``check_en_r2``) and M08 (ingress ``fetch_first_r``) change a
   reset value, or a default, that no port can show. They are proved
-  equivalent from reset with SymbiYosys (test plan, Mutants), so the table
-  has no waiver and no known issue left. M21 compares ``o_info_tag`` only
+  equivalent from reset with SymbiYosys (test plan, Mutants), so no survivor
+  is left as a known issue and M45 is the one waiver. M21 compares ``o_info_tag`` only
   while ``o_info_valid`` is high, and M22 compares ``o_info_hdr_err`` only
   while ``o_info_valid`` and ``o_info_emit`` are high, because the deframer
   reads them only then.

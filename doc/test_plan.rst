@@ -777,8 +777,8 @@ the row survives. The proof works as follows:
 An entry can narrow the comparison where the interface allows it: an output
 compared only while its valid is high, a rule of the interface assumed on the
 inputs, or an internal signal cut to one free value that both copies share.
-The resolution column names every narrowing of its row. We checked by hand
-that the miter can fail. Without the ``o_info_valid`` condition of M21, or
+The resolution column names every narrowing of its row. That the miter can
+fail was checked by runs of changed proofs. Without the ``o_info_valid`` condition of M21, or
 without the ``o_info_emit`` term of M22, the proof gives a counterexample.
 Without the ``phase_r`` condition of its lemma, the M52 proof fails at step
 1, and so does it against a copy whose ``phase_r`` is reset to 0. The M08
