@@ -126,8 +126,13 @@ test: test-sd
 
 test-sd: $(BUILD)/unit/tb_msn_sd_decoder/run.ok top-sd
 
-model:
-	$(PYTHON) -m pytest -q dv/model
+# The model tests leave a stamp, so the two make runs of .ci/run run them once.
+model: $(BUILD)/model/run.ok
+
+$(BUILD)/model/run.ok: $(shell find dv/model -name '*.py')
+	mkdir -p $(BUILD)/model
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+	touch $@
 
 unit: $(addprefix $(BUILD)/unit/,$(addsuffix /run.ok,$(UNIT_TESTS) $(SD_UNIT_TESTS)))
 
