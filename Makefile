@@ -292,3 +292,6 @@ formal:
 	$(BUILD)/formal/sim/Vtb_msn_fv_synd_store +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD)/formal/sim.log
 	grep -q "^TEST PASSED" $(BUILD)/formal/sim.log
 	cd dv/formal && TMPDIR=/tmp sby -f -j 2 --prefix $(abspath $(BUILD))/formal/synd msn_synd_store.sby
+
+# COVERAGE
+include dv/coverage/coverage.mk

@@ -787,20 +787,42 @@ conditions on the queue entries of M08, or without the condition on
 ``check_en_r4`` of M20 (SD task), the induction step fails and the proof
 ends undecided.
 
-Cover points
-------------
+Coverage and cover points
+-------------------------
 
-The coverage target joins CI once every unit runs at the top level. Until
-then the tests above print the events they reach (modes, drains, commits held
-by a drain, rotations, offsets, lock times), and the cover points are:
+``make coverage`` runs the unit testbenches, the SD decoder testbench and both
+top-level test lists again, from the same rules and lists as ``make test``, on
+builds of their own with Verilator line and user coverage. Every run writes its
+own coverage database, and ``verilator_coverage --write`` merges them. The
+report (``coverage.txt`` under the build folder's ``coverage`` folder) gives
+lines and branches hit per RTL file and in total over ``rtl/``, with the
+testbenches left out. A line counts as hit when any instance ran it. The
+branches are the arms of every ``if`` and every case item. The target fails
+when either total is below 90%, when a run wrote no database or when a listed
+cover point was not hit.
 
-* every HD mode transmitted and received;
-* a drain in each direction of m change and a commit during a drain;
-* each of the four rotations, and offsets 0, 1, 63, 64, 1215, 1216 and 1279;
-* a loss after five bad words and a kept sync after four;
-* a header corrected with three errors and a header error with four;
-* a transmit and a receive soft reset in mid-traffic;
-* an ingress FIFO that reaches the ``o_tx_tready`` threshold.
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line, each with
+its reason. An exclusion that excludes nothing fails the target, so none can
+outlive the code it was written for.
+
+The cover points are ``cover property`` statements of a checker
+(``dv/coverage/msn_tb_cover_points.sv``) that the coverage build binds into
+``msn_fec_hd``. Each one lands in the database under its own label, and the
+report looks every label of ``dv/coverage/cover_points.txt`` up by name. A
+label that was not hit, is missing from the database or is missing from the
+list fails the target. The HD top-level tests must reach:
+
+* every HD mode at a transmitted frame start and as the receive mode;
+* a transmit drain towards a larger m and one towards a smaller m, and a
+  commit made while a drain runs;
+* alignment gained at each of the four rotations, and a frame start at bit
+  offsets 0, 1, 63, 64, 1215, 1216 and 1279 of a line word;
+* a loss after five bad alignment words, and a good word after four bad ones
+  that keeps the sync;
+* a header corrected with three bit errors, and a header error;
+* a transmit soft reset with words in the ingress FIFO, and a receive soft
+  reset while in sync;
+* a client held by the ingress FIFO at the ``o_tx_tready`` threshold.
 
 Register header
 ---------------
