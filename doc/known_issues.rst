@@ -297,22 +297,26 @@ Weaknesses
   so a restructure of ``msn_regs`` stops it with an error.
 * The encoder's stall enable reaches 59,017 flops with 839 ps of slack before
   placement. Wire delay will take part of it.
-* The mode-change cases (``rx_mode_lost_countdown``, ``rx_mode_lost_noisy``,
-  ``rx_mode_t_rise``) do not read ``IRQ_STATUS.RX_MODE_CHANGE``, and the
-  frames at which the receiver switches are checked only through the words
-  and counters that follow from them. ``rx_mode_lost_countdown`` ends in the
-  mode it started in, so its final ``RX_MODE`` alone would not show a
-  missed switch.
-* ``CNT_TX_FRAMES`` is checked in both builds against bounds from the frames
-  seen on the transmit line, because frames the builder has started need
-  not have reached the line, so it is never compared exactly.
-* ``LATENCY`` is read back only in ``rx_latency``, ``rx_rate_*`` (24 frames
-  each) and the SD tests. The 100-frame decoder runs check that the first
-  word of every block leaves at the same delay after the model's output
-  start, but do not read the register.
-* No HD top-level test commits a receive set with W outside 5 to 8 or a
-  passes value of 0. These range checks are tested in ``tb_msn_regs`` and,
-  through the SD build, in ``sd_rx_cfg_traffic``. The configuration limit
-  at 64 engines is tested exactly at its bound only for m = 320, where
-  4 x (5 - 1) x 1,280 equals 64 x 320. For the other m no set meets the bound
-  exactly, and the set closest to it is used.
+* The ``rx_mode_*`` cases read ``IRQ_STATUS.RX_MODE_CHANGE`` every few
+  cycles. The specification gives the frame at which the receiver switches
+  but not the cycle in which the bit is set, so each switch is only placed
+  between the first line word of the first frame of the new mode and the
+  header decision of the frame after it. A set within one frame of
+  ``RX_MODE_VALID`` rising is taken as the first header after the lock and
+  is not counted, because the specification does not say whether that header
+  sets the bit.
+* ``CNT_TX_FRAMES`` is compared exactly only in ``tx_commit_frame``, in the
+  snapshot two cycles after each commit, which counts exactly the frames that
+  keep the old set. Everywhere else, and in the SD build, it is checked
+  against bounds from the frames seen on the transmit line, because frames
+  the builder has started need not have reached the line.
+* The 100-frame decoder runs read ``LATENCY`` about twice a frame. The
+  specification does not give the cycle in which the register takes a new
+  value, so a read that meets the first word of a block may return the
+  block before it, and the check allows either.
+* The HD top-level tests commit receive sets outside the ranges of the
+  configuration limit (W of 0, 4 and 9, no pass at one m) only under
+  traffic, in ``rx_cfg_limit_<m>``, and never before sync. The
+  configuration limit at 64 engines is tested exactly at its bound only for
+  m = 320, where 4 x (5 - 1) x 1,280 equals 64 x 320. For the other m no set
+  meets the bound exactly, and the set closest to it is used.

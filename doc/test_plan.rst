@@ -188,7 +188,13 @@ by ``check_tx.py``.
        then back with all drain headers and the first new header corrupted;
        the receiver switches by the recovery rules of the specification, and
        the words, ``RX_MODE`` and the counters match the receive model
-       (``gen_mode_cases.py``)
+       (``gen_mode_cases.py``). In this and every other ``rx_mode_*`` case
+       ``STATUS`` and ``IRQ_STATUS`` are read every few cycles and
+       ``RX_MODE_CHANGE`` is cleared whenever it is set. It must be set
+       exactly once per switch of the model, each time after the first line
+       word of the first frame of the new mode and before the header
+       decision (D_H) of the frame after it, with ``RX_MODE`` then reading
+       the new mode
    * - ``rx_mode_gap``
      - t changes from 2 to 4 at m = 320 with 80 idle line cycles after the
        header of the first t = 4 frame, so its first beat arrives late; the
@@ -203,9 +209,12 @@ by ``check_tx.py``.
    * - ``rx_cfg_limit_<m>``
      - the legal set closest to the limit of m is committed before sync and
        carries a clean loopback, and the sets one pass and one block above it
-       are rejected under traffic: ``RX_CFG_REJECTED``, nothing pending, the
-       active set unchanged over two frames, and every client word delivered
-       without ``o_rx_tuser``. A set rejected before sync is not tested
+       are rejected under traffic, followed by sets that meet the inequality
+       of the limit but not its ranges (W of 0, 4 and 9 with one pass at
+       every m, and no pass at the test's m or at one other m):
+       ``RX_CFG_REJECTED``, nothing pending or waiting, the active set
+       unchanged over two frames, and every client word delivered without
+       ``o_rx_tuser``. A set rejected before sync is not tested
    * - ``irq``
      - every interrupt source that a correct block can raise, except
        ``RX_CFG_APPLIED`` (``irq_64``), the PRBS bits, ``TX_UNDERRUN`` and
@@ -222,11 +231,13 @@ by ``check_tx.py``.
        stay 0 in a run this short, so the carry is left to
        ``tb_msn_perf_mon``
    * - ``tx_commit_frame``
-     - 16 commits of ``TX_OH_USER`` under traffic, each between two
-       snapshots of ``CNT_TX_FRAMES``: frame N (the count) carries the new
-       value and frame N - 1 the old one. A commit during a drain reaches the
-       second frame of the new mode, and the drain frames and the first new
-       frame carry the value committed with the mode
+     - 16 commits of ``TX_OH_USER`` under traffic, each followed by a
+       snapshot whose access phase is two cycles after the commit's. That
+       snapshot counts exactly the frames that keep the old set, so
+       ``CNT_TX_FRAMES`` is compared exactly: frame N (the count) carries the
+       new value and frame N - 1 the old one. A commit during a drain reaches
+       the second frame of the new mode, and the drain frames and the first
+       new frame carry the value committed with the mode
    * - ``rst_loopback``
      - ``i_rst_n`` in mid-frame on a locked loopback with traffic both ways,
        an APB read and a client beat in the first cycles after it, relock in
@@ -249,7 +260,12 @@ output.
      - 100 frames in every HD mode at the product configuration (E = 64,
        W = 7, two passes) at the three bit error rates below: words,
        ``o_rx_tuser`` and every counter against the model. The runs at the
-       lowest rate also keep the testbench scoreboard on
+       lowest rate also keep the testbench scoreboard on. ``LATENCY`` is read
+       about twice a frame, and every read must equal the latency measured
+       for the last block output before it (or the block before that, when
+       the read meets an update) and, on a line without gaps, stay within
+       (W + 1) T + 256. The other decoder runs of ``rx_loopback`` read it in
+       the same way
    * - ``dec_dr1_256_4``
      - m = 256, W = 5, 3 passes at E = 64 with line errors (DR-1)
    * - ``dec_dr5_320_3``
@@ -644,9 +660,21 @@ checker. Each rule is already in the specification.
 Formal
 ------
 
-``make formal`` runs the syndrome store properties first as concurrent
-assertions in Verilator and then proves them with SymbiYosys. It is outside
-CI. The harness ``dv/formal/msn_fv_synd_store.sv`` holds
+``make formal`` runs every harness in ``dv/formal/`` first as concurrent
+assertions in Verilator under random traffic, at the sizes that ship, and then
+proves its properties with SymbiYosys at the sizes in its ``.sby`` file. CI
+runs it in its last step, beside the mutants. A missing tool, a failed
+simulation, a failed or undecided induction, or a cover point not reached
+fails the target. The proofs take two solver processes at a time.
+
+``make formal`` took 7 min 34 s in all on two cores, run alone and without
+ccache. The syndrome store proof took 5 min 14 s of it, the three FIFO proofs
+72 s and the four Verilator builds and runs about 75 s.
+
+Syndrome store
+~~~~~~~~~~~~~~
+
+The harness ``dv/formal/msn_fv_synd_store.sv`` holds
 ``msn_hd_syndrome_store`` at GF(2^4) (x^4 + x + 1) with M_MAX = 8, the modes
 m = 6 and m = 8, E = 2, T_MAX = 2 (S1, S3 and parity) and three pair entries,
 the fewest at which a commit has both neighbours. Beats carry two rows, so a
@@ -683,7 +711,7 @@ reset.
    * - Every stored syndrome of a compared entry equals the running sum, one
        task per component index (eight tasks)
      - k-induction, depth 6, smtbmc with yices
-     - 5 min 48 s for the nine tasks, two at a time
+     - 5 min 14 s for the nine tasks, two at a time
      - pass
    * - The read port returns the running sum of the lanes it reads
      - in the same tasks
@@ -705,7 +733,6 @@ reset.
      - 41 s with the build
      - pass
 
-``make formal`` took 6.5 minutes in all, most of it in the nine solver tasks.
 The induction proves the store against the running sum. The step from the
 running sum to a full recomputation over the window copy is checked in every
 simulated cycle but not proved, because with the recomputation in the proof
@@ -718,8 +745,155 @@ of the last component counted in every syndrome of the crossing component
 instead of in its parity alone. The index 0 task fails on it with a
 counterexample, and the Verilator run stops at the first such commit.
 
-No client FIFO has a formal proof yet. Their order and count are checked in
-simulation only (``tb_msn_tx_ingress``, ``rx_loopback*``).
+Client FIFOs and the beat queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three harnesses prove that the block's word queues keep order and lose,
+duplicate or invent nothing. They cover every FIFO in ``rtl/``: the transmit
+ingress (``msn_tx_ingress``, 512 client words in two banks and an eight-word
+prefetch queue), the receive egress FIFO (``msn_rx_egress_fifo``, up to two
+words written a cycle into two banks) and the beat queue of the transmit beat
+pipe (``msn_frame_beat_queue``).
+
+Each harness follows two tagged words. The solver picks which word becomes A
+and which later word becomes B (on the egress FIFO also the second word of
+A's own cycle). The harness keeps each tag's data and the number of words
+that must leave before it, and checks that the word leaving when that count
+runs out is the tagged one. Because the tag can fall on any word, every word
+leaves exactly once, at its own place in the order of entry, with its data.
+The harness also counts the words in flight, so a word can only leave while
+one is held. For the induction the harness states where a tagged word sits
+(queue entry, register, or bank row at its index) and the units' own
+bookkeeping (levels, pointers, credits), reaching them by hierarchical
+reference. These state assertions are proved along with the properties.
+
+The inputs are free apart from these contracts:
+
+* beat queue: a beat is written only when the queue has room after the pop of
+  the same cycle, as the frame builder's credit ensures;
+* egress FIFO: words are written only while the level leaves room for them
+  (the unit's own assertion);
+* transmit ingress: the framer pops no more words than the heads offer. The
+  client is free, so the proof also holds for a client that withdraws a word.
+
+A reset or a synchronous reset may come in any cycle and drops the tags. The
+sizes are the smallest that keep the structure of each unit:
+
+* beat queue: the shipped depth of 5 with 4-bit beats;
+* egress FIFO: 8 entries (4 rows a bank) with the shipped 1024-bit words and
+  tuser bit;
+* transmit ingress: the unit has no parameters, so it keeps its 512 words and
+  eight-word queue. The ``.sby`` script cuts the client word to 8 bits in a
+  copy of ``msn_pkg``, because at 1024 bits the induction step had not ended
+  after six minutes and we stopped it. The unit only moves words, so the width
+  leaves its control unchanged.
+
+The Verilator runs use the shipped sizes: beats of ``$bits(tx_beat_t)`` +
+``BEAT_W`` bits in a queue of 5, an egress FIFO of 256 words, and the
+ingress as it is. Stimulus drifts between rates that fill and drain each
+unit, and each run fails unless A and B leave a minimum number of times and
+the full and flush cases are reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Property
+     - Proof
+     - Run time
+     - Result
+   * - Beat queue: A and B leave at their places with their data, B never
+       before A, and a beat is offered exactly while one is held
+     - k-induction, depth 4, smtbmc with yices
+     - under 1 s
+     - pass
+   * - Egress FIFO: A and B leave at their places with their data and tuser,
+       B never before A, and a word leaves only while one is held
+     - k-induction, depth 3, smtbmc with bitwuzla
+     - 44 s
+     - pass
+   * - Egress FIFO: a word with k words ahead of it leaves within k + 3
+       cycles of its write
+     - in the same task
+     -
+     - pass
+   * - Transmit ingress: A and B are popped at their places with their data
+       (both in one cycle when they are the two heads), B never before A, and
+       the heads offer no more words than the unit holds
+     - k-induction, depth 3, smtbmc with bitwuzla
+     - 24 s
+     - pass
+   * - Transmit ingress: while the unit holds a word, the heads are never
+       empty for more than four cycles in a row, and ``o_tx_tready`` is high
+       exactly while the level is at most 504
+     - in the same task
+     -
+     - pass
+   * - A leaving a full beat queue during a write, B leaving the egress
+       FIFO right after A with the FIFO nearly full, and A and B popped
+       from the ingress in one cycle
+     - cover, depth 10 to 16
+     - 4 s for the three tasks
+     - reached
+   * - The same properties as concurrent assertions, with a beat offered the
+       cycle after its write, an egress word written into an idle FIFO out
+       three cycles later and every one within ``DEPTH`` + 3 cycles, and a
+       word taken into an empty ingress offered five cycles later
+     - Verilator, 20,000 cycles (beat queue, egress FIFO) and 40,000 cycles
+       (ingress) of random traffic
+     - 40 s with the builds
+     - pass
+
+We checked that each harness can fail with faults planted by
+``dv/formal/plant_faults.py`` in a copy of ``rtl/``. For each fault it runs
+the proof, a bounded run of 12 to 20 steps without the state assertions
+(task ``bmc``, outside ``make formal``), which names the property that
+breaks, and the Verilator run. All three failed on every fault. The
+Verilator runs stop at the first failing assertion, which was a state
+assertion each time:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Planted fault
+     - Proof and bounded run
+     - Verilator
+   * - Beat queue: a beat written during a pop lands one entry past the
+       end of the queue
+     - base case and induction fail at ``a_stored``, bounded run fails
+       ``a_in_order`` at step 3
+     - ``stored_a``
+   * - Egress FIFO: the second word of a pair written from an odd pointer
+       takes the bank row of the first
+     - induction fails at ``b_stored``, bounded run fails ``b_in_order`` at
+       step 6
+     - ``stored_a``
+   * - Egress FIFO: the last word is read only once another word follows it
+     - induction fails at ``b_stored``, bounded run fails ``a_in_time`` at
+       step 4
+     - ``stored_a``
+   * - Transmit ingress: the second fetched word repeats the first
+     - induction fails at ``a_stored``, bounded run fails ``b_in_order`` at
+       step 15
+     - ``stored_a``
+   * - Transmit ingress: a single word left in the banks is never read
+     - induction fails at ``wait_consistent``, bounded run fails
+       ``head_in_time`` at step 7
+     - ``pipe_a``
+
+The proofs leave these cases open:
+
+* The ingress proof runs with 8-bit words. A fault in the upper bits of the
+  1024-bit path is seen by the Verilator run only.
+* The egress FIFO is proved at 8 entries. The shipped 256 entries run in
+  Verilator only.
+* The RAMs are the behavioural model of ``msn_ram_1r1w``. The macro tiling
+  under ``MSN_ASAP7_MACROS`` is not in the proofs.
+* The ingress promises no exit time, because the framer decides when to pop.
+  Only the time to fill the heads is proved.
+* The block queue of ``msn_rx_latency``, which times blocks for ``LATENCY``,
+  has no proof.
 
 Mutants
 -------

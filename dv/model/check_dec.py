@@ -127,6 +127,51 @@ def check_latency(result, got_cycles, compared, seed) -> tuple[list, dict]:
     return [], delays
 
 
+def latency_samples(result, got_cycles, compared, line_cycles) -> list:
+    """(first word cycle, LATENCY expected for it, output start after the first block bit, output
+    block) of every block with payload. LATENCY counts from the line word holding frame bit 128."""
+    _, _, owners = result.words()
+    samples = []
+    for n in range(compared):
+        ob, word = owners[n]
+        if word != 0:
+            continue
+        first_bit = ob.block.frame.position + mm.HDR_W
+        line_cycle = int(line_cycles[first_bit // mm.HD_LINE_W])
+        samples.append((int(got_cycles[n]), int(got_cycles[n]) - line_cycle,
+                        ob.block.output_cycle - line_cycle, ob))
+    return samples
+
+
+def check_latency_reads(end: dict, samples: list, limit, seed) -> tuple[list, int, dict]:
+    """A LATENCY read returns the latency of the last block with payload whose first word came
+    before it, or of the block before that when the read meets an update. On a continuous line
+    every value must also be within the limit of the specification, (W + 1) T + 256."""
+    problems, checked, values = [], 0, {}
+    for i in range(int(end["latency_reads"])):
+        cycle = int(end[f"latency_read{i}_cycle"])
+        value = int(end[f"latency_read{i}_value"])
+        before = [s for s in samples if s[0] < cycle]
+        if not before:
+            continue
+        allowed = {s[1] for s in before[-2:]}
+        checked += 1
+        ob = before[-1][3]
+        if value not in allowed:
+            problems.append(mismatch(seed, frame_text(ob), cycle,
+                                     f"LATENCY {' or '.join(str(v) for v in sorted(allowed))}",
+                                     value))
+            break
+        if limit is not None and value > limit(ob.block.mode):
+            problems.append(mismatch(seed, frame_text(ob), cycle,
+                                     f"LATENCY at most {limit(ob.block.mode)}", value))
+            break
+        match = before[-1] if before[-1][1] == value else before[-2]
+        values.setdefault((match[3].block.mode, match[2], value - match[2]), 0)
+        values[(match[3].block.mode, match[2], value - match[2])] += 1
+    return problems, checked, values
+
+
 def output_errors(got_words: np.ndarray, sent_path: Path) -> str:
     """Residual bit errors of the client output against the words taken by the transmitter.
     Reported only, the model decides the result."""
@@ -276,6 +321,27 @@ def main(argv=None) -> int:
     for (mode, slot), delay in sorted(delays.items()):
         print(f"latency: mode 0x{mode:02x}, first data slot {slot}: first word {delay} cycles "
               "after the output start")
+
+    # LATENCY reads of the run, against the measured latency of the block before each read
+    if "latency_reads" in end:
+        def limit(mode):
+            md = mm.mode_info(mode)
+            return int(np.floor((cfg.window + 1) * (mm.HDR_W + md.m * md.m) / mm.HD_LINE_W)) + 256
+        samples = latency_samples(result, got_cycles, compared, line_cycles)
+        read_problems, checked, values = check_latency_reads(
+            end, samples, None if np.any(np.diff(line_cycles) != 1) else limit, seed)
+        problems += read_problems
+        print(f"LATENCY: {end['latency_reads']} reads, {checked} checked against the block "
+              "output before them")
+        for (mode, start, delay), count in sorted(values.items()):
+            print(f"LATENCY: mode 0x{mode:02x}: {start + delay} cycles in {count} reads, the output "
+                  f"start {start} cycles after the block's first bit and the first word {delay} "
+                  "cycles later")
+        if checked == 0:
+            problems.append(mismatch(seed, "-", "-", "LATENCY reads after a block output",
+                                     f"{end['latency_reads']} reads, none after a block"))
+    elif end.get("test") == "rx_loopback":
+        problems.append(mismatch(seed, "-", "-", "LATENCY reads in the dump", "none"))
     problems += compare_counters(result, end, seed, args.unpredicted.split(","))
 
     if args.sent is not None:

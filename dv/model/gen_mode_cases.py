@@ -40,6 +40,23 @@ class Step:
     note: str = ""
 
 
+# SWITCH KEYS
+# For each switch, the line word holding the first header bit of the first frame of the new
+# mode and the word that completes the header of the frame after it, so the testbench can
+# place RX_MODE_CHANGE between them.
+def switch_keys(steps: list, starts: list, switches: list, res: mm.RxResult) -> list:
+    changes = [e[1] for e in res.events if e[0] == "mode_change"]
+    if changes != [starts[n] for n in switches]:
+        raise RuntimeError(f"the receive model switches at line bits {changes}, the plan at "
+                           f"{[starts[n] for n in switches]}")
+    words = [f"{starts[n] // mm.HD_LINE_W}:{(starts[n + 1] + mm.HDR_W - 1) // mm.HD_LINE_W}"
+             for n in switches]
+    return [f"expect_rx_mode_changes={len(switches)}",
+            f"expect_switch_frames={','.join(str(n) for n in switches)}",
+            f"expect_switch_words={','.join(words)}",
+            f"expect_switch_modes={','.join(f'0x{steps[n].mode:02x}' for n in switches)}"]
+
+
 # FRAME PLAN
 def plan() -> tuple[list, dict]:
     t2, t4 = mm.mode_value(320, 2), mm.mode_value(320, 4)
@@ -186,8 +203,8 @@ def build_noisy(out_dir, command: str) -> list:
              "from the sent ones"]
     return write_decoder_case(Path(out_dir) / NOISY_CASE_NAME, NOISY_CASE_NAME, steps, line, {},
                               run, notes, command,
-                              ["offset=0",
-                               f"expect_switch_frames={marks['first_t4']},{marks['switch_t2']}"])
+                              ["offset=0"] + switch_keys(steps, starts, [marks["first_t4"],
+                                                                         marks["switch_t2"]], res))
 
 
 # GAP AFTER THE FIRST NEW HEADER
@@ -253,8 +270,7 @@ def build_gap(out_dir, command: str) -> list:
         "expect_rx_rotation=0",
         f"expect_rx_mode=0x{steps[-1].mode:02x}",
         f"expect_rx_oh_user=0x{USER:08x}",
-        f"expect_switch_frames={first_t4}",
-    ]
+    ] + switch_keys(steps, starts, [first_t4], res)
     lines += [f"expect_{k}={v}" for k, v in sorted(counters.items())]
     lines += [
         f"note=the idle cycles come before line word {gap_word}, so the header of frame "
@@ -360,8 +376,8 @@ def build_rise(out_dir, command: str) -> list:
              f"{switch}, read in the t=2 layout, and every word of them carries tuser",
              "the expected words come from the HD decoder model"]
     return write_decoder_case(Path(out_dir) / RISE_CASE_NAME, RISE_CASE_NAME, steps, line, {},
-                              run, notes, command, ["offset=0",
-                                                    f"expect_switch_frames={switch}"])
+                              run, notes, command,
+                              ["offset=0"] + switch_keys(steps, starts, [switch], res))
 
 
 # A normal countdown from t = 2 to t = 4 at m = 320 whose first new header is split over two
@@ -393,7 +409,7 @@ def build_split(out_dir, command: str) -> list:
              "the expected words come from the HD decoder model with the line cycles of the gap"]
     return write_decoder_case(Path(out_dir) / SPLIT_CASE_NAME, SPLIT_CASE_NAME, steps, line,
                               {gap_word: SPLIT_CYCLES}, run, notes, command,
-                              [f"offset={offset}", f"expect_switch_frames={first_t4}"])
+                              [f"offset={offset}"] + switch_keys(steps, starts, [first_t4], res))
 
 
 # CASE FILES
@@ -442,9 +458,7 @@ def build(out_dir, command: str | None = None) -> list:
         "expect_rx_rotation=0",
         f"expect_rx_mode=0x{last:02x}",
         f"expect_rx_oh_user=0x{USER:08x}",
-        f"expect_rx_mode_changes={res.counters['mode_change']}",
-        f"expect_switch_frames={marks['first_t4']},{marks['switch_t2']}",
-    ]
+    ] + switch_keys(steps, starts, [marks["first_t4"], marks["switch_t2"]], res)
     lines += [f"expect_{k}={v}" for k, v in sorted(counters.items())]
     lines += [
         "note=the t=4 switch is taken at the first t=4 frame from the single decoded drain "

@@ -472,6 +472,45 @@ def test_check_dec_on_its_own_dump(tmp_path, capsys):
     assert "missing" in capsys.readouterr().out
 
 
+def test_check_dec_latency_reads(tmp_path, capsys):
+    mode = mm.mode_value(256, 3)
+    frames, _ = transmit(mode, payload_counts(mode, 24, 12))
+    bits, _ = line_bits(frames)
+    words = mm.pack_line(bits[:len(bits) // mm.HD_LINE_W * mm.HD_LINE_W])
+    # a gap in the line, because the dump spreads the first words of the blocks
+    cycles = np.arange(len(words))
+    cycles[200:] += 17
+    result = dm.run(words, cycles)
+
+    # a read a few cycles after every first word, with the latency from the line word that
+    # holds the block's first bit
+    def reads(path, error=0):
+        write_dump(path, result, words, cycles)
+        got = [int(line.split()[0]) for line in
+               (path / check_dec.CLIENT_FILE).read_text().splitlines()]
+        _, _, owners = result.words()
+        lines = []
+        for n, (ob, word) in enumerate(owners):
+            if word:
+                continue
+            first = int(cycles[(ob.block.frame.position + mm.HDR_W) // mm.HD_LINE_W])
+            k = len(lines) // 2
+            lines += [f"latency_read{k}_cycle={got[n] + 5}",
+                      f"latency_read{k}_value={got[n] - first + (error if k == 3 else 0)}"]
+        lines.append(f"latency_reads={len(lines) // 2}")
+        with open(path / check_dec.END_FILE, "a") as fh:
+            fh.write("\n".join(lines) + "\n")
+
+    reads(tmp_path / "good")
+    assert check_dec.main([str(tmp_path / "good")]) == 0
+    out = capsys.readouterr().out
+    assert "CHECK PASSED" in out and "checked against the block output" in out
+
+    reads(tmp_path / "bad", error=1)
+    assert check_dec.main([str(tmp_path / "bad")]) == 1
+    assert "expected LATENCY" in capsys.readouterr().out
+
+
 # CONFLICT RULES
 def test_conflict_outcome_of_each_rule():
     own = (10, 300, 400)

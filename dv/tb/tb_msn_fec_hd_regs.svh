@@ -126,7 +126,7 @@ task automatic rx_commit_rejected(logic [31:0] cfg, logic [31:0] passes, string 
         irq
     );
   reg_expect(REG_RX_COMMIT, 32'h0);
-  reg_expect(REG_STATUS, 32'h0, 32'h1 << STATUS_RX_COMMIT_PENDING);
+  reg_expect(REG_STATUS, 32'h0, 32'h1 << STATUS_RX_COMMIT_PENDING | 32'h1 << STATUS_RX_CFG_WAIT);
   wait_cycles(int'(2.0 * frame_cycles(test_mode)));
   reg_expect(REG_RX_ACTIVE, active);
   reg_expect(REG_RX_PASSES_ACTIVE, active_passes);
@@ -135,11 +135,32 @@ task automatic rx_commit_rejected(logic [31:0] cfg, logic [31:0] passes, string 
            what, cfg, passes);
 endtask
 
+// Sets that meet the inequality of the configuration limit but not its ranges: W of 4, 9 and 0
+// with one pass at every m, and no pass at the test's m or at another m.
+task automatic rx_range_rejections(logic [31:0] cfg, logic [31:0] passes);
+  localparam logic [31:0] ONE_PASS = 32'h0001_1111;
+  int            windows[3] = '{4, 9, 0};
+  logic   [31:0] step;
+  m_sel_e        other;
+  step = cfg;
+  foreach (windows[i]) begin
+    step[3:0] = 4'(windows[i]);
+    rx_commit_rejected(step, ONE_PASS, $sformatf("W = %0d", windows[i]));
+  end
+  step = passes;
+  step[PASSES_W*int'(test_mode.m_sel)+:PASSES_W] = '0;
+  rx_commit_rejected(cfg, step, $sformatf("no pass at m = %0d", mode_m(test_mode.m_sel)));
+  other = (test_mode.m_sel == M_512) ? M_256 : M_512;
+  step = passes;
+  step[PASSES_W*int'(other)+:PASSES_W] = '0;
+  rx_commit_rejected(cfg, step, $sformatf("no pass at m = %0d", mode_m(other)));
+endtask
+
 // TEST: RX_CFG_LIMIT
 // The set at the limit of the test's m is committed before sync and carries the loopback, and
-// the sets one pass and one block above it are rejected under traffic. With no legal set at this
-// engine count, the lowest set (W = 5, one pass) is rejected instead, and the traffic runs on
-// the reset set.
+// the sets one pass and one block above it are rejected under traffic, followed by sets outside
+// the ranges of W and passes. With no legal set at this engine count, the lowest set (W = 5, one
+// pass) is rejected instead, and the traffic runs on the reset set.
 task automatic test_rx_cfg_limit(real error_rate);
   m_sel_e        m_sel;
   int            m;
@@ -206,6 +227,7 @@ task automatic test_rx_cfg_limit(real error_rate);
       rx_commit_rejected(step, passes, "one more block");
     end
   end
+  rx_range_rejections(cfg, passes);
 
   wait_segment_frames(monitor.segment_frames + frames);
   rx_wait_delivered();
@@ -471,18 +493,19 @@ task automatic test_cnt_snapshot();
 endtask
 
 // TEST: TX_COMMIT_FRAME
-// Each commit of TX_OH_USER sits between two snapshots of CNT_TX_FRAMES. When they agree, frame N
-// (the count) is the first to start after the commit and must carry the new value, and frame N-1
-// the old one. When a frame start falls between them, only the frames outside the bracket are
-// checked. The second snapshot waits four cycles, so that a frame start just before the commit
-// whose count arrives late still falls inside the bracket. A commit made during a drain applies
-// to the second frame of the new mode.
+// Each commit of TX_OH_USER is followed at once by a snapshot, whose access phase is two cycles
+// after the commit's. The snapshot holds the frames counted up to the cycle after the commit,
+// which are exactly those that keep the old set, so CNT_TX_FRAMES there is N and frame N of the
+// segment must be the first with the new value, and frame N-1 the last with the old one. A
+// snapshot before the commit counts the rounds in which a frame start falls between the two.
+// A commit made during a drain applies to the second frame of the new mode.
 task automatic test_tx_commit_frame();
   localparam int ROUNDS = 16;
   localparam logic [31:0] USER_BASE = 32'hE000_0000;
   longint unsigned        frames_before;
   longint unsigned        frames_after;
   longint unsigned        frames_now;
+  longint                 commit_edge;
   logic            [31:0] user;
   logic            [31:0] old_user;
   logic            [31:0] drain_user;
@@ -514,19 +537,22 @@ task automatic test_tx_commit_frame();
     snapshot();
     read_counter(CNT_TX_FRAMES, frames_before);
     reg_write(REG_TX_COMMIT, 32'h1);
-    wait_cycles(4);
+    commit_edge = now();
     snapshot();
+    if (now() != commit_edge + 2)
+      $fatal(1, "snapshot completed at edge %0d, the commit at %0d", now(), commit_edge);
     read_counter(CNT_TX_FRAMES, frames_after);
+    if (frames_after < frames_before)
+      $fatal(1, "CNT_TX_FRAMES went from %0d down to %0d", frames_before, frames_after);
     do reg_read(REG_IRQ_STATUS, status); while (!status[IRQ_TX_CFG_APPLIED]);
 
-    // A commit inside the bracket can reach the frame counted there, a whole frame before frame
-    // N starts, so the next commit waits for frame N.
+    // next commit once frame N is counted
     do begin
       snapshot();
       read_counter(CNT_TX_FRAMES, frames_now);
     end while (frames_now <= frames_after);
     if (frames_before != frames_after) bracketed++;
-    old_frame.push_back(int'(frames_before - tx_frames_base) - 1);
+    old_frame.push_back(int'(frames_after - tx_frames_base) - 1);
     old_value.push_back(old_user);
     new_frame.push_back(int'(frames_after - tx_frames_base));
     new_value.push_back(user);
@@ -551,7 +577,7 @@ task automatic test_tx_commit_frame();
     if (old_frame[i] >= 0 && monitor.frames[base+old_frame[i]].user != old_value[i])
       $fatal(
           1,
-          "commit %0d: frame %0d started before it and carries 0x%08h, expected 0x%08h",
+          "commit %0d: frame %0d, counted before the cycle after it, carries 0x%08h, expected 0x%08h",
           i,
           old_frame[i],
           monitor.frames[base+old_frame[i]].user,
@@ -560,7 +586,7 @@ task automatic test_tx_commit_frame();
     if (monitor.frames[base+new_frame[i]].user != new_value[i])
       $fatal(
           1,
-          "commit %0d: frame %0d is the first to start after it and carries 0x%08h, expected 0x%08h",
+          "commit %0d: CNT_TX_FRAMES names frame %0d as the first after it, which carries 0x%08h, expected 0x%08h",
           i,
           new_frame[i],
           monitor.frames[base+new_frame[i]].user,
@@ -590,8 +616,11 @@ task automatic test_tx_commit_frame();
       new_mode_frames++;
     end
   end
-  $display("tx_commit_frame %s: %0d commits, %0d with a frame start between the snapshots",
-           mode_name(test_mode), ROUNDS, bracketed);
+  $display(
+      "tx_commit_frame %s: %0d commits, each with CNT_TX_FRAMES naming its first frame exactly",
+      mode_name(test_mode), ROUNDS);
+  $display("tx_commit_frame %s: %0d commits with a frame start between the snapshots", mode_name(
+           test_mode), bracketed);
   result("commits_bracketing_a_frame_start", $sformatf("%0d", bracketed));
   finish_tx();
 endtask

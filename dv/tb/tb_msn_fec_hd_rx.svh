@@ -63,6 +63,24 @@ task automatic rx_wait_delivered();
   end
 endtask
 
+// LATENCY READS
+// With the receive dump on, LATENCY is read about twice a frame at points that move through the
+// frame. Every read goes to the dump with its cycle, and check_dec.py compares it with the block
+// output last before it.
+localparam real LATENCY_READ_SPACING = 0.45;  // frame periods between reads
+
+int latency_reads = 0;
+
+task automatic rx_latency_read();
+  logic [31:0] value;
+  reg_read(REG_LATENCY, value);
+  if (value[31:LATENCY_W] != 0) $fatal(1, "LATENCY reads 0x%08h, bits 31:16 are reserved", value);
+  rx_dump.record($sformatf("latency_read%0d_cycle", latency_reads), 64'(rx_dump.cycle));
+  rx_dump.record($sformatf("latency_read%0d_value", latency_reads), 64'(value));
+  latency_reads++;
+  rx_dump.record("latency_reads", 64'(latency_reads));
+endtask
+
 // TEST: RX_LOOPBACK
 // Words must come out in order, none lost or duplicated. Optional channel errors and one bit
 // slip. Across a slip the words of lost frames are skipped and words marked with tuser are not
@@ -78,6 +96,7 @@ task automatic test_rx_loopback(int rotation, int offset, real error_rate, int s
   longint unsigned        drops;
   string                  name;
   int                     frames;
+  int                     target;
   if (!$value$plusargs("frames=%d", frames)) frames = 30;
   rx_loopback_start(rotation, offset, error_rate);
   if (rx_dump.model_only) sink.check = SINK_NONE;
@@ -86,9 +105,17 @@ task automatic test_rx_loopback(int rotation, int offset, real error_rate, int s
     receiver.slip_bits  = slip_bits;
     receiver.slip_cycle = receiver.cycle + frames_to_cycles(real'(slip_frames), test_mode);
   end
-  wait_segment_frames(monitor.segment_frames + frames);
+  target = monitor.segment_frames + frames;
+  if (rx_dump.enabled) begin
+    while (monitor.segment_frames < target) begin
+      rx_latency_read();
+      wait_cycles(int'(LATENCY_READ_SPACING * frame_cycles(test_mode)));
+    end
+  end
+  wait_segment_frames(target);
   rx_wait_delivered();
   if (rx_dump.model_only) wait_segment_frames(monitor.segment_frames + WINDOW_MAX + 2);
+  if (rx_dump.enabled) rx_latency_read();
 
   snapshot();
   expect_counter(CNT_RX_WORDS, longint'(sink.received));
@@ -135,6 +162,7 @@ task automatic test_rx_loopback(int rotation, int offset, real error_rate, int s
            drops);
   result("rx_words", $sformatf("%0d", sink.compared));
   result("rx_words_skipped", $sformatf("%0d", sink.skipped));
+  if (rx_dump.enabled) result("latency_reads", $sformatf("%0d", latency_reads));
   finish_tx();
 endtask
 
@@ -597,6 +625,138 @@ task automatic test_rx_longrun(int rotation, int offset, real error_rate);
   finish_tx();
 endtask
 
+// MODE CHANGE WATCH
+// While a case plays, STATUS and IRQ_STATUS are read every few cycles, and RX_MODE_CHANGE is
+// cleared whenever it is found set, so every switch leaves the pair of read edges between which
+// it was set. A set within a frame of RX_MODE_VALID rising comes from the first header after a
+// lock, which the specification does not call a switch, and is counted apart.
+localparam longint HEADER_DECISION_CYCLES = 13;  // D_H
+
+longint mode_clear_edge = 0;  // last read that found RX_MODE_CHANGE clear
+longint mode_valid_edge = -1;  // first read with RX_MODE_VALID set, -1 while the mode is unknown
+int mode_learnt = 0;
+longint switch_after[$];
+longint switch_by[$];
+logic [5:0] switch_mode[$];
+
+task automatic rx_mode_poll(longint learn_cycles);
+  logic   [31:0] status;
+  logic   [31:0] irq;
+  longint        read_edge;
+  reg_read(REG_STATUS, status);
+  if (!status[STATUS_RX_MODE_VALID]) mode_valid_edge = -1;
+  else if (mode_valid_edge < 0) mode_valid_edge = now();
+  reg_read(REG_IRQ_STATUS, irq);
+  read_edge = now();
+  if (irq[IRQ_RX_MODE_CHANGE]) begin
+    reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_RX_MODE_CHANGE);
+    reg_read(REG_STATUS, status);
+    if (mode_valid_edge < 0 || read_edge - mode_valid_edge <= learn_cycles) begin
+      mode_learnt++;
+    end else begin
+      switch_after.push_back(mode_clear_edge);
+      switch_by.push_back(read_edge);
+      switch_mode.push_back(status[STATUS_RX_MODE_LSB+:6]);
+      if (!status[STATUS_RX_MODE_VALID])
+        $fatal(1, "STATUS 0x%08h after RX_MODE_CHANGE at edge %0d", status, read_edge);
+    end
+  end
+  mode_clear_edge = read_edge;
+endtask
+
+function automatic void split_list(string text, ref string items[$]);
+  int first;
+  items.delete();
+  first = 0;
+  for (int i = 0; i <= text.len(); i++) begin
+    if (i == text.len() || text[i] == ",") begin
+      if (i > first) items.push_back(text.substr(first, i - 1));
+      first = i + 1;
+    end
+  end
+endfunction
+
+// Each switch must be set after the line word holding the first header bit of the first frame
+// of the new mode is taken, and before the header decision of the frame after it.
+task automatic rx_mode_check(string name, ref string keys[string]);
+  string  words      [$];
+  string  modes      [$];
+  int     first_word;
+  int     next_word;
+  longint first_edge;
+  longint next_edge;
+  longint expected;
+  expected = longint'(case_number(keys["expect_rx_mode_changes"]));
+  foreach (switch_by[i])
+    $display(
+        "rx_case %s: RX_MODE_CHANGE %0d set between edges %0d and %0d, RX_MODE 0x%02h",
+        name,
+        i,
+        switch_after[i],
+        switch_by[i],
+        switch_mode[i]
+    );
+  $display("rx_case %s: %0d switches, %0d RX_MODE_CHANGE at the first header after a lock", name,
+           switch_by.size(), mode_learnt);
+  if (longint'(switch_by.size()) != expected)
+    $fatal(
+        1,
+        "case %s: RX_MODE_CHANGE set %0d times, expected %0d switches",
+        name,
+        switch_by.size(),
+        expected
+    );
+  if (!keys.exists("expect_switch_words") || !keys.exists("expect_switch_modes"))
+    $fatal(1, "case %s: expect_rx_mode_changes without expect_switch_words and _modes", name);
+  split_list(keys["expect_switch_words"], words);
+  split_list(keys["expect_switch_modes"], modes);
+  if (longint'(words.size()) != expected || longint'(modes.size()) != expected)
+    $fatal(
+        1,
+        "case %s: %0d switch words and %0d switch modes for %0d switches",
+        name,
+        words.size(),
+        modes.size(),
+        expected
+    );
+  foreach (words[i]) begin
+    if ($sscanf(words[i], "%d:%d", first_word, next_word) != 2)
+      $fatal(1, "case %s: switch words %s are not FIRST:NEXT", name, words[i]);
+    first_edge = receiver.word_taken_edge(longint'(first_word));
+    next_edge  = receiver.word_taken_edge(longint'(next_word));
+    if (first_edge < 0 || next_edge < 0)
+      $fatal(1, "case %s: line words %s were not all played", name, words[i]);
+    if (switch_by[i] <= first_edge)
+      $fatal(
+          1,
+          "case %s: switch %0d set by edge %0d, before line word %0d of the first new frame at edge %0d",
+          name,
+          i,
+          switch_by[i],
+          first_word,
+          first_edge
+      );
+    if (switch_after[i] >= next_edge + HEADER_DECISION_CYCLES)
+      $fatal(
+          1,
+          "case %s: switch %0d still clear at edge %0d, after the header decision of the next frame at edge %0d",
+          name,
+          i,
+          switch_after[i],
+          next_edge + HEADER_DECISION_CYCLES
+      );
+    if (switch_mode[i] != 6'(case_number(modes[i])))
+      $fatal(
+          1,
+          "case %s: RX_MODE 0x%02h after switch %0d, expected %s",
+          name,
+          switch_mode[i],
+          i,
+          modes[i]
+      );
+  end
+endtask
+
 // TEST: RX_CASE
 function automatic void read_case_keys(string path, ref string keys[string]);
   int    fd;
@@ -624,12 +784,14 @@ endfunction
 
 task automatic test_rx_case(string name);
   string                  path;
-  string                  keys      [string];
+  string                  keys         [string];
   string                  key;
   string                  unchecked;
   longint                 deadline;
+  longint                 learn_cycles;
   longint unsigned        value;
   logic            [31:0] status;
+  bit                     watch;
   path = {cases_dir, "/", name};
   read_case_keys({path, "/case.txt"}, keys);
   if (keys.exists("rx_cfg") && keys["rx_cfg"].substr(0, 11) != "reset values")
@@ -638,8 +800,13 @@ task automatic test_rx_case(string name);
   sink.check = SINK_FILE;
   receiver.open_file({path, "/rx_line.hex"});
   line.mode = READY_ALWAYS;
+  watch = keys.exists("expect_rx_mode_changes");
+  if (watch) learn_cycles = frames_to_cycles(1.0, mode_t'(6'(case_number(keys["mode"]))));
 
-  while (!receiver.file_done) @(posedge i_clk);
+  while (!receiver.file_done) begin
+    if (watch) rx_mode_poll(learn_cycles);
+    else @(posedge i_clk);
+  end
   deadline = now() + frames_to_cycles(real'(WINDOW_MAX + 2), MODE_RESET) + 1024;
   while (sink.expected_word.size() != 0) begin
     if (now() > deadline)
@@ -650,9 +817,15 @@ task automatic test_rx_case(string name);
           sink.compared,
           sink.expected_word.size()
       );
-    @(posedge i_clk);
+    if (watch) rx_mode_poll(learn_cycles);
+    else @(posedge i_clk);
   end
-  wait_cycles(int'(2.0 * frame_cycles(MODE_RESET)));
+  deadline = now() + frames_to_cycles(2.0, MODE_RESET);
+  while (now() < deadline) begin
+    if (watch) rx_mode_poll(learn_cycles);
+    else @(posedge i_clk);
+  end
+  if (watch) rx_mode_check(name, keys);
 
   // expected state and counters of the case
   reg_read(REG_STATUS, status);
@@ -705,6 +878,9 @@ task automatic test_rx_case(string name);
     if (k == "expect_rx_state" || k == "expect_rx_rotation" || k == "expect_rx_mode" ||
         k == "expect_rx_oh_user" || k == "expect_words")
       continue;
+    if (watch && (k == "expect_rx_mode_changes" || k == "expect_switch_frames" ||
+                  k == "expect_switch_words" || k == "expect_switch_modes"))
+      continue;
     unchecked = {unchecked, " ", k};
   end
   if (unchecked.len() != 0)
@@ -712,6 +888,7 @@ task automatic test_rx_case(string name);
   $display("rx_case %s: %0d line words played, %0d client words compared", name,
            receiver.words_sent, sink.compared);
   result("rx_words", $sformatf("%0d", sink.compared));
+  if (watch) result("rx_mode_changes", $sformatf("%0d", switch_by.size()));
   result("unchecked", unchecked);
   finish_tx();
 endtask
