@@ -278,20 +278,44 @@ pnr:
 clean:
 	rm -rf $(BUILD)
 
-# FORMAL (outside CI)
-# The syndrome store at GF(2^4), m of 6 and 8, 2 engines, t = 2 and 3 pair entries. The properties
-# run first as concurrent assertions under random traffic, then each component index is proved by
-# k-induction (about 7 minutes). sby fails unless every task passes.
-FORMAL_RTL := $(addprefix rtl/,msn_pkg.sv msn_hd_synd_pkg.sv msn_hd_synd_group.sv msn_hd_synd_array.sv \
-  msn_hd_synd_ingest.sv msn_hd_synd_commit.sv msn_hd_syndrome_store.sv)
+# FORMAL
+# Each harness runs first as concurrent assertions under random traffic at the shipped sizes, then
+# SymbiYosys proves its properties at the sizes in its .sby file: the syndrome store by k-induction
+# per component index (about 5 minutes), the beat queue, the egress FIFO and the transmit ingress
+# by k-induction. A missing tool, a failed simulation or any task that does not pass fails the
+# target. The proofs take two solver processes at a time.
+FORMAL_TOOLS := verilator sby yosys yosys-smtbmc yices-smt2 bitwuzla
+FORMAL_UNITS := synd_store beat_queue egress_fifo tx_ingress
 
-formal:
-	mkdir -p $(BUILD)/formal
-	$(VERILATOR_SIM) $(FORMAL_RTL) dv/formal/msn_fv_synd_store.sv dv/formal/tb_msn_fv_synd_store.sv \
-	  --top-module tb_msn_fv_synd_store -Mdir $(BUILD)/formal/sim > $(BUILD)/formal/sim_build.log
-	$(BUILD)/formal/sim/Vtb_msn_fv_synd_store +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD)/formal/sim.log
-	grep -q "^TEST PASSED" $(BUILD)/formal/sim.log
-	cd dv/formal && TMPDIR=/tmp sby -f -j 2 --prefix $(abspath $(BUILD))/formal/synd msn_synd_store.sby
+FORMAL_RTL_synd_store := $(addprefix rtl/,msn_pkg.sv msn_hd_synd_pkg.sv msn_hd_synd_group.sv \
+  msn_hd_synd_array.sv msn_hd_synd_ingest.sv msn_hd_synd_commit.sv msn_hd_syndrome_store.sv)
+FORMAL_RTL_beat_queue := rtl/msn_pkg.sv rtl/msn_frame_beat_queue.sv
+FORMAL_RTL_egress_fifo := rtl/msn_pkg.sv rtl/ram/msn_ram_1r1w.sv rtl/msn_rx_egress_fifo.sv
+FORMAL_RTL_tx_ingress := rtl/msn_pkg.sv rtl/ram/msn_ram_1r1w.sv rtl/msn_tx_ingress.sv
+
+.PHONY: formal-tools
+
+formal: formal-tools $(addprefix formal-sim-,$(FORMAL_UNITS)) $(addprefix formal-prove-,$(FORMAL_UNITS))
+
+formal-tools:
+	@for tool in $(FORMAL_TOOLS); do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+
+formal-sim-%: formal-tools
+	mkdir -p $(BUILD)/formal/$*
+	$(VERILATOR_SIM) $(FORMAL_RTL_$*) dv/formal/msn_fv_$*.sv dv/formal/tb_msn_fv_$*.sv \
+	  --top-module tb_msn_fv_$* -Mdir $(BUILD)/formal/$*/sim > $(BUILD)/formal/$*/sim_build.log 2>&1 \
+	  || { tail -20 $(BUILD)/formal/$*/sim_build.log; exit 1; }
+	$(BUILD)/formal/$*/sim/Vtb_msn_fv_$* +verilator+rand+reset+2 +verilator+seed+1 > $(BUILD)/formal/$*/sim.log \
+	  2>&1 || { tail -20 $(BUILD)/formal/$*/sim.log; exit 1; }
+	grep "^TEST PASSED" -B2 $(BUILD)/formal/$*/sim.log
+
+# Each task's verdict is printed. sby exits nonzero unless every task of the file passes.
+formal-prove-%: formal-tools
+	mkdir -p $(BUILD)/formal/$*
+	cd dv/formal && TMPDIR=/tmp sby -f -j 2 --prefix $(abspath $(BUILD))/formal/$*/proof msn_$*.sby \
+	  > $(abspath $(BUILD))/formal/$*/proof.log 2>&1; status=$$?; \
+	  grep -E "\] (DONE|summary: +(engine_0|successful|failed|reached|unreached))" $(abspath $(BUILD))/formal/$*/proof.log; \
+	  exit $$status
 
 # COVERAGE
 include dv/coverage/coverage.mk

@@ -669,7 +669,7 @@ fails the target. The proofs take two solver processes at a time.
 
 ``make formal`` took 7 min 34 s in all on two cores, run alone and without
 ccache. The syndrome store proof took 5 min 14 s of it, the three FIFO proofs
-72 s and the four Verilator builds and runs about 75 s.
+72 s and the four Verilator builds and runs about 70 s.
 
 Syndrome store
 ~~~~~~~~~~~~~~
@@ -749,11 +749,11 @@ Client FIFOs and the beat queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Three harnesses prove that the block's word queues keep order and lose,
-duplicate or invent nothing. They cover every FIFO in ``rtl/``: the transmit
-ingress (``msn_tx_ingress``, 512 client words in two banks and an eight-word
-prefetch queue), the receive egress FIFO (``msn_rx_egress_fifo``, up to two
-words written a cycle into two banks) and the beat queue of the transmit beat
-pipe (``msn_frame_beat_queue``).
+duplicate or invent nothing. They cover the three FIFOs of the data path: the
+transmit ingress (``msn_tx_ingress``, 512 client words in two banks and an
+eight-word prefetch queue), the receive egress FIFO (``msn_rx_egress_fifo``,
+up to two words written a cycle into two banks) and the beat queue of the
+transmit beat pipe (``msn_frame_beat_queue``).
 
 Each harness follows two tagged words. The solver picks which word becomes A
 and which later word becomes B (on the egress FIFO also the second word of
@@ -870,8 +870,8 @@ assertion each time:
        step 6
      - ``stored_a``
    * - Egress FIFO: the last word is read only once another word follows it
-     - induction fails at ``b_stored``, bounded run fails ``a_in_time`` at
-       step 4
+     - induction fails at ``a_stored`` (at ``b_stored`` in an earlier run),
+       bounded run fails ``a_in_time`` at step 4
      - ``stored_a``
    * - Transmit ingress: the second fetched word repeats the first
      - induction fails at ``a_stored``, bounded run fails ``b_in_order`` at
