@@ -255,31 +255,100 @@ module tb_msn_fec_hd
     check_engines();
     rx_configure();
 
+    // Each test is forked so that Verilator emits it as a separate coroutine, and the C++ compiler
+    // builds the tests in parallel. Called directly, every test task is inlined into this block,
+    // which then compiles as one function of about 19 MB on a single core. The branch starts at
+    // once and the join resumes here in the time step the test ends, so timing is unchanged.
     case (test_name)
-      "tx_modes": test_tx_modes();
-      "tx_rate": test_tx_rate();
-      "tx_stall": test_tx_stall();
-      "tx_srst": test_tx_srst();
-      "tx_backpressure": test_tx_backpressure();
-      "tx_prbs": test_tx_prbs();
-      "regs_reset": test_regs_reset();
-      "rx_loopback": test_rx_loopback(rotation, offset, error_rate, slip_frames, slip_bits);
-      "rx_latency": test_rx_latency(error_rate);
-      "rx_lock": test_rx_lock();
-      "rx_srst": test_rx_srst(rotation, offset);
-      "rx_longrun": test_rx_longrun(rotation, offset, error_rate);
-      "dec_srst": test_dec_srst();
-      "rx_cfg_limit": test_rx_cfg_limit(error_rate);
-      "irq": test_irq();
-      "cnt_snapshot": test_cnt_snapshot();
-      "tx_commit_frame": test_tx_commit_frame();
-      "tx_commit_edge": test_tx_commit_edge();
-      "rx_cfg_traffic": test_rx_cfg_traffic(error_rate);
-      "rst_loopback": test_rst_loopback();
-      "prbs_e2e": test_prbs_e2e();
+      "tx_modes":
+      fork
+        test_tx_modes();
+      join
+      "tx_rate":
+      fork
+        test_tx_rate();
+      join
+      "tx_stall":
+      fork
+        test_tx_stall();
+      join
+      "tx_srst":
+      fork
+        test_tx_srst();
+      join
+      "tx_backpressure":
+      fork
+        test_tx_backpressure();
+      join
+      "tx_prbs":
+      fork
+        test_tx_prbs();
+      join
+      "regs_reset":
+      fork
+        test_regs_reset();
+      join
+      "rx_loopback":
+      fork
+        test_rx_loopback(rotation, offset, error_rate, slip_frames, slip_bits);
+      join
+      "rx_latency":
+      fork
+        test_rx_latency(error_rate);
+      join
+      "rx_lock":
+      fork
+        test_rx_lock();
+      join
+      "rx_srst":
+      fork
+        test_rx_srst(rotation, offset);
+      join
+      "rx_longrun":
+      fork
+        test_rx_longrun(rotation, offset, error_rate);
+      join
+      "dec_srst":
+      fork
+        test_dec_srst();
+      join
+      "rx_cfg_limit":
+      fork
+        test_rx_cfg_limit(error_rate);
+      join
+      "irq":
+      fork
+        test_irq();
+      join
+      "cnt_snapshot":
+      fork
+        test_cnt_snapshot();
+      join
+      "tx_commit_frame":
+      fork
+        test_tx_commit_frame();
+      join
+      "tx_commit_edge":
+      fork
+        test_tx_commit_edge();
+      join
+      "rx_cfg_traffic":
+      fork
+        test_rx_cfg_traffic(error_rate);
+      join
+      "rst_loopback":
+      fork
+        test_rst_loopback();
+      join
+      "prbs_e2e":
+      fork
+        test_prbs_e2e();
+      join
       "rx_case": begin
         if (!$value$plusargs("case=%s", case_name)) $fatal(1, "rx_case needs +case=NAME");
-        test_rx_case(case_name);
+        fork
+          test_rx_case(case_name);
+        join
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
