@@ -785,7 +785,7 @@ sizes are the smallest that keep the structure of each unit:
 * transmit ingress: the unit has no parameters, so it keeps its 512 words and
   eight-word queue. The ``.sby`` script cuts the client word to 8 bits in a
   copy of ``msn_pkg``, because at 1024 bits the induction step had not ended
-  after six minutes and we stopped it. The unit only moves words, so the width
+  after five minutes and we stopped it. The unit only moves words, so the width
   leaves its control unchanged.
 
 The Verilator runs use the shipped sizes: beats of ``$bits(tx_beat_t)`` +

@@ -15,7 +15,7 @@ bmc: depth 20
 smtbmc bitwuzla
 
 # The client word is cut to eight bits in a copy of the package, because the induction step did
-# not finish in six minutes at 1024 bits. The unit only moves words, so the width does not change
+# not finish in five minutes at 1024 bits. The unit only moves words, so the width does not change
 # its control. bmc runs the properties without the state assertions, for the planted faults.
 [script]
 ! sed 's/localparam int CLIENT_W = [0-9]*;/localparam int CLIENT_W = 8;/' msn_pkg.sv > msn_pkg_client8.sv
