@@ -7,8 +7,9 @@ COV_SIM_BUILD := $(COV_DIR)/sim
 COV_FINISH := dv/coverage/msn_cov_finish.cpp
 COV_HD_FILES := dv/coverage/msn_tb_cover_points.sv dv/coverage/msn_tb_cover_binds.sv
 COV_FLAGS := --coverage-line --coverage-user -CFLAGS -DVL_USER_FINISH $(abspath $(COV_FINISH))
+# The checker is found through -y, because these options come ahead of the package on the command line.
 COV_MAKE = $(MAKE) BUILD=$(COV_SIM_BUILD) COV_BUILD=1 'VERILATOR_SIM=$(VERILATOR_SIM) $(COV_FLAGS)' \
-  'HD_SIM_OPTS=$(HD_SIM_OPTS) $(COV_HD_FILES)'
+  'HD_SIM_OPTS=$(HD_SIM_OPTS) -y dv/coverage dv/coverage/msn_tb_cover_binds.sv'
 COV_TARGET := 90
 
 # Coverage databases the report must find
