@@ -14,7 +14,7 @@ BLOCKS ?= msn_regs msn_perf_mon msn_tx_gearbox msn_rx_aligner msn_hd_engine
 # in the parent. The parent is timed with the black box netlists linked in, so every path
 # through their ports is checked. A black box may have black boxes of its own.
 BLACKBOXES_msn_hd_engine_array := msn_hd_engine msn_hd_conflict_record
-BLACKBOXES_msn_hd_syndrome_store := msn_hd_synd_group
+BLACKBOXES_msn_hd_syndrome_store := msn_hd_synd_group msn_hd_synd_commit
 BLACKBOXES_msn_hd_window := msn_hd_window_plane msn_hd_window_band msn_hd_window_out
 BLACKBOXES_msn_hd_window_plane := msn_hd_window_bank
 BLACKBOXES_msn_hd_window_band := msn_hd_window_band_row
@@ -26,11 +26,16 @@ BLACKBOXES_msn_sd_engine := msn_sd_eng_select msn_sd_eng_syndrome msn_sd_eng_alg
 # netlist, because linking every instance netlist takes more memory than a synthesis slot has.
 # The model keeps the delay from each port to the registers and the combinational arcs.
 MODELS_msn_hd_engine_array := msn_hd_engine
-MODELS_msn_hd_syndrome_store := msn_hd_synd_group
+MODELS_msn_hd_syndrome_store := msn_hd_synd_group msn_hd_synd_commit
 MODELS_msn_hd_window_plane := msn_hd_window_bank
 MODELS_msn_hd_window_band := msn_hd_window_band_row
 MODELS_msn_sd_decoder := msn_sd_engine
 MODELS_msn_sd_engine := msn_sd_eng_algebra
+# write_timing_model times every input on its own and had not finished a store group after
+# 19 minutes. The models of the store group and the commit unit are therefore written by
+# syn/port_model.tcl from the slack of each port in the timing run, which gives the same setup
+# arcs in a few timing updates.
+PORT_MODELS := msn_hd_synd_group msn_hd_synd_commit
 # Netlists and models that the timing run of a unit links, through every level of black boxes.
 box_netlists = $(foreach box,$(filter-out $(MODELS_$(1)),$(BLACKBOXES_$(1))),$(box) $(call box_netlists,$(box)))
 box_models = $(MODELS_$(1)) \
@@ -55,9 +60,18 @@ $(foreach unit,$(TOP_UNITS) $(filter-out msn_hd_engine msn_hd_conflict_record ms
 # A unit with its own synthesis script names the script first and then the files it uses.
 SYNTH_FILES_msn_hd_synd_group := $(PROJECT_ROOT)/syn/synth_partition.tcl partition.py
 FLOW_ARGS_msn_hd_synd_group += SYNTH_PARTITION="*.synd_nxt 41"
-SYNTH_FILES_msn_hd_syndrome_store := $(SYNTH_FILES_msn_hd_synd_group)
+# The commit unit holds a ROM of alpha powers for every flip and syndrome of the own terms, 1,024
+# in all, and the fine-grained passes on all of them at once ran out of 7 GB. The store shell and
+# the commit unit are therefore cut on the word-level netlist, and each batch of slices is mapped
+# by a Yosys run of its own. The commit unit is a black box of the store. With the ABC speed
+# script the own terms of one engine took 2.7 minutes to map, so the commit unit maps with a
+# single round of it (syn/abc_slices.script), which took 45 seconds.
+SYNTH_FILES_msn_hd_syndrome_store := $(PROJECT_ROOT)/syn/synth_slices.tcl synth_slice_map.tcl partition.py
 FLOW_ARGS_msn_hd_syndrome_store += \
-  SYNTH_PARTITION="u_commit.o_own_synd 41 u_commit.o_*_hits 512 g_read?%?.unit 0 check_index_nonzero_r 8"
+  SYNTH_PARTITION="g_read?%?.unit 0 check_index_nonzero_r 8" SYNTH_SLICE_JOBS=2
+SYNTH_FILES_msn_hd_synd_commit := $(SYNTH_FILES_msn_hd_syndrome_store) abc_slices.script
+FLOW_ARGS_msn_hd_synd_commit += SYNTH_PARTITION="o_own_synd 41 o_*_hits 512" SYNTH_SLICE_JOBS=2 \
+  SYNTH_SLICE_ABC_SCRIPT=$(PROJECT_ROOT)/syn/abc_slices.script
 # The register block has over 1,300 ports, more than the pin slots of a die at 50% use.
 PNR_ARGS_msn_regs := CORE_UTILIZATION=30
 $(foreach unit,$(SD_UNITS) $(BLACKBOXES_msn_sd_decoder) $(BLACKBOXES_msn_sd_engine), \
@@ -105,7 +119,7 @@ synth: $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(UNITS))) \
 
 # OpenSTA reads no parameters, so the ones Yosys writes on black box instances are removed.
 $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(ALL_UNITS))): $(WORK)/%/timing.rpt: \
-  $(RTL_FILES) config.mk constraint.sdc sta.tcl $$(SYNTH_FILES_$$*) \
+  $(RTL_FILES) config.mk constraint.sdc sta.tcl port_model.tcl $$(SYNTH_FILES_$$*) \
   $$(foreach box,$$(BLACKBOXES_$$*),$(WORK)/$$(box)/timing.rpt)
 	mkdir -p $(WORK)/$*
 	cd $(WORK)/$* && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PROJECT_ROOT)/syn/config.mk \
@@ -119,6 +133,7 @@ $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(ALL_UNITS))): $(WORK)/%/timing.rp
 	  $(WORK)/$*/results/asap7/$*/base/1_2_yosys.v > $(WORK)/$*/netlist.v
 	$(call sta_env,$*,$(foreach unit,$(sort $(call box_netlists,$*)) $*,$(WORK)/$(unit)/netlist.v)) \
 	  STA_MODEL_OUT="$(if $(filter $*,$(ALL_MODELS)),$(WORK)/$*/model.lib)" \
+	  STA_MODEL_FORM=$(if $(filter $*,$(PORT_MODELS)),ports) \
 	  sta -no_init -exit sta.tcl 2>&1 | grep -v "^Warning" > $@.tmp
 	grep -q "^SUMMARY" $@.tmp
 	mv $@.tmp $@

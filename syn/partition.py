@@ -4,8 +4,8 @@ import re
 import sys
 from array import array
 
-# Output pins of the fine-grained Yosys gates and flops
-GATE_OUTPUTS = {"\\Y", "\\Q"}
+# Output pins of the Yosys gates, flops, arithmetic cells, ROMs and FSMs
+GATE_OUTPUTS = {"\\Y", "\\Q", "\\X", "\\CO", "\\RD_DATA", "\\CTRL_OUT"}
 SIGNAL_TOKEN = re.compile(r"\{|\}|[\\$]\S+(?:\s+\[\d+(?::\d+)?\])?|\d+'[01xzm-]*")
 
 

@@ -1,5 +1,5 @@
 # Model and netlist lists may be empty or unset.
-foreach name {STA_MODELS STA_MODEL_REPORTS STA_MODEL_OUT} {
+foreach name {STA_MODELS STA_MODEL_REPORTS STA_MODEL_OUT STA_MODEL_FORM} {
   if { ![info exists env($name)] } {
     set env($name) ""
   }
@@ -47,7 +47,7 @@ if { [get_ports -quiet i_clk] eq "" || $combinational } {
 
 # The model generator sets the port delays aside and times each input on its own, so the
 # model is written before the input budget below replaces the input delays.
-if { $env(STA_MODEL_OUT) ne "" } {
+if { $env(STA_MODEL_OUT) ne "" && $env(STA_MODEL_FORM) ne "ports" } {
   write_timing_model $env(STA_MODEL_OUT)
 }
 
@@ -63,6 +63,10 @@ set budget_ends [concat [all_registers -data_pins] [all_outputs]]
 unset_input_delay -clock core_clock $budget_inputs
 set_max_delay [expr { $clk_period - $input_max }] -from $budget_inputs -to $budget_ends
 set_min_delay [expr { -$input_min }] -from $budget_inputs -to $budget_ends
+
+if { $env(STA_MODEL_OUT) ne "" && $env(STA_MODEL_FORM) eq "ports" } {
+  source $env(PROJECT_ROOT)/syn/port_model.tcl
+}
 
 # SUMMARY LINE
 proc register_name { pin } {
