@@ -65,7 +65,9 @@ FLOW_ARGS_msn_hd_synd_group += SYNTH_PARTITION="*.synd_nxt 41"
 # the commit unit are therefore cut on the word-level netlist, and each batch of slices is mapped
 # by a Yosys run of its own. The commit unit is a black box of the store. With the ABC speed
 # script the own terms of one engine took 2.7 minutes to map, so the commit unit maps with a
-# single round of it (syn/abc_slices.script), which took 45 seconds.
+# single round of it (syn/abc_slices.script), which took 45 seconds. The timing run of the whole
+# commit unit (1.6 million cells) ran out of the 7 GB limit, so the store, which needs its model,
+# does not complete yet.
 SYNTH_FILES_msn_hd_syndrome_store := $(PROJECT_ROOT)/syn/synth_slices.tcl synth_slice_map.tcl partition.py
 FLOW_ARGS_msn_hd_syndrome_store += \
   SYNTH_PARTITION="g_read?%?.unit 0 check_index_nonzero_r 8" SYNTH_SLICE_JOBS=2
@@ -84,11 +86,16 @@ ALL_UNITS := $(sort $(UNITS) $(TOP_UNITS) $(ALL_BOXES))
 # the cells that drive them. Each one is also repaired by OpenROAD repair_design without
 # placement and timed again, and repaired.rpt gives its figures after repair.
 REPAIR_UNITS := msn_sd_dec_buffers msn_sd_dec_output msn_sd_decoder msn_hd_window_plane \
-  msn_hd_window_band msn_hd_window
+  msn_hd_window_band msn_hd_window msn_hd_synd_group msn_hd_syndrome_store
 # The window plane drives each clear and write address bit to all 1,024 bank models from one
 # cell, and resizing alone cannot fix such a net, so the window units are also buffered.
 $(foreach unit,msn_hd_window_plane msn_hd_window_band msn_hd_window, \
   $(eval REPAIR_ARGS_$(unit) := -pre_placement))
+# ABC leaves the inputs of a store group unbuffered, so a group input pin loads its driver with
+# up to 280 fF and the store drives eight of them from one cell. The group and the store are
+# therefore buffered in the same way, the group also on its inputs, and the group model is
+# written after its repair.
+$(foreach unit,msn_hd_synd_group msn_hd_syndrome_store,$(eval REPAIR_ARGS_$(unit) := -pre_placement))
 LEF_DIR := $(FLOW_HOME)/platforms/asap7/lef
 REPAIR_LEFS := $(LEF_DIR)/asap7_tech_1x_201209.lef $(LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef \
   $(LEF_DIR)/fakeregfile_128x64.lef
@@ -101,11 +108,15 @@ RTL_FILES := $(wildcard $(PROJECT_ROOT)/rtl/*.sv $(PROJECT_ROOT)/rtl/*/*.sv $(PR
 
 export PROJECT_ROOT
 
+# Report of black box $(1) that its parent waits for. A model unit that is repaired writes its
+# model again from the repaired netlist.
+box_report = $(WORK)/$(1)/$(if $(filter $(1),$(filter $(REPAIR_UNITS),$(ALL_MODELS))),repaired,timing).rpt
+
 # Timing run settings of unit $(1) on netlists $(2).
 sta_env = DESIGN_NAME=$(1) STA_LIBS="$(STA_LIBS)" SDC_FILE=$(PROJECT_ROOT)/syn/constraint.sdc \
   STA_NETLIST="$(2)" \
   STA_MODELS="$(foreach unit,$(sort $(call box_models,$(1))),$(WORK)/$(unit)/model.lib)" \
-  STA_MODEL_REPORTS="$(foreach unit,$(sort $(call box_models,$(1))),$(WORK)/$(unit)/timing.rpt)"
+  STA_MODEL_REPORTS="$(foreach unit,$(sort $(call box_models,$(1))),$(call box_report,$(unit)))"
 
 .PHONY: synth pnr
 .NOTPARALLEL:
@@ -120,7 +131,7 @@ synth: $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(UNITS))) \
 # OpenSTA reads no parameters, so the ones Yosys writes on black box instances are removed.
 $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(ALL_UNITS))): $(WORK)/%/timing.rpt: \
   $(RTL_FILES) config.mk constraint.sdc sta.tcl port_model.tcl $$(SYNTH_FILES_$$*) \
-  $$(foreach box,$$(BLACKBOXES_$$*),$(WORK)/$$(box)/timing.rpt)
+  $$(foreach box,$$(BLACKBOXES_$$*),$$(call box_report,$$(box)))
 	mkdir -p $(WORK)/$*
 	cd $(WORK)/$* && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PROJECT_ROOT)/syn/config.mk \
 	  DESIGN_NAME=$* WORK_HOME=$(WORK)/$* SYNTH_BLACKBOXES="$(BLACKBOXES_$*)" \
@@ -144,9 +155,13 @@ $(addprefix $(WORK)/,$(addsuffix /repaired.rpt,$(REPAIR_UNITS))): $(WORK)/%/repa
   $(WORK)/%/timing.rpt repair.tcl
 	$(call sta_env,$*,$(foreach unit,$(sort $(call box_netlists,$*)) $*,$(WORK)/$(unit)/netlist.v)) \
 	  REPAIR_LEFS="$(REPAIR_LEFS)" REPAIR_NETLIST=$(WORK)/$*/repaired.v REPAIR_ARGS="$(REPAIR_ARGS_$*)" \
+	  REPAIR_INPUTS=$(filter $*,$(ALL_MODELS)) \
 	  openroad -no_init -exit repair.tcl 2>&1 | grep -v "^\[WARNING STA-1212\]" > $(WORK)/$*/repair.log
 	grep -q "^REPAIR $* " $(WORK)/$*/repair.log
-	$(call sta_env,$*,$(WORK)/$*/repaired.v) sta -no_init -exit sta.tcl 2>&1 | grep -v "^Warning" > $@.tmp
+	$(call sta_env,$*,$(WORK)/$*/repaired.v) \
+	  STA_MODEL_OUT="$(if $(filter $*,$(ALL_MODELS)),$(WORK)/$*/model.lib)" \
+	  STA_MODEL_FORM=$(if $(filter $*,$(PORT_MODELS)),ports) \
+	  sta -no_init -exit sta.tcl 2>&1 | grep -v "^Warning" > $@.tmp
 	grep -q "^SUMMARY" $@.tmp
 	sed -i "s/^SUMMARY $* /REPAIRED $* $$(grep -o "inserted=.*" $(WORK)/$*/repair.log) /" $@.tmp
 	mv $@.tmp $@

@@ -43,7 +43,12 @@ set_max_delay [expr { $clk_period - $io_max }] -from $budget_inputs
 set_min_delay [expr { -$io_min }] -from $budget_inputs
 
 # REPAIR
-# No placement has been made, so every wire has zero length and only pin loads count.
+# No placement has been made, so every wire has zero length and only pin loads count. A unit
+# that is timed as a model in its parent also gets a buffer on every input, so that its model
+# pins load the parent with one buffer each.
+if { [info exists env(REPAIR_INPUTS)] && $env(REPAIR_INPUTS) ne "" } {
+  buffer_ports -inputs
+}
 tee -variable repair_log "repair_design $env(REPAIR_ARGS)"
 set resized 0
 set inserted 0

@@ -21,7 +21,8 @@ read_sdc $env(SDC_FILE)
 set model_counts [dict create]
 foreach report $env(STA_MODEL_REPORTS) {
   set channel [open $report r]
-  regexp {SUMMARY (\S+) cells=(\d+) flops=(\d+) macros=(\d+)} [read $channel] -> name cells flops macros
+  regexp {(?:SUMMARY|REPAIRED) (\S+) (?:inserted=\d+ resized=\d+ )?cells=(\d+) flops=(\d+) macros=(\d+)} \
+    [read $channel] -> name cells flops macros
   close $channel
   dict set model_counts $name [list $cells $flops $macros]
 }
