@@ -6,7 +6,7 @@ COV_DIR := $(BUILD)/coverage
 COV_SIM_BUILD := $(COV_DIR)/sim
 COV_FINISH := dv/coverage/msn_cov_finish.cpp
 COV_HD_FILES := dv/coverage/msn_tb_cover_points.sv dv/coverage/msn_tb_cover_binds.sv
-COV_FLAGS := --coverage-line --coverage-user -CFLAGS -DVL_USER_FINISH $(abspath $(COV_FINISH))
+COV_FLAGS := --coverage-line --coverage-user $(abspath dv/coverage/msn_cov.vlt) -CFLAGS -DVL_USER_FINISH $(abspath $(COV_FINISH))
 # The checker is found through -y, because these options come ahead of the package on the command line.
 COV_MAKE = $(MAKE) BUILD=$(COV_SIM_BUILD) COV_BUILD=1 'VERILATOR_SIM=$(VERILATOR_SIM) $(COV_FLAGS)' \
   'HD_SIM_OPTS=$(HD_SIM_OPTS) -y dv/coverage dv/coverage/msn_tb_cover_binds.sv'
@@ -22,10 +22,10 @@ COV_DATS := \
 
 # The coverage build is made again when its own files change
 ifdef COV_BUILD
-$(BUILD)/top/Vtb_msn_fec_hd: $(COV_HD_FILES) $(COV_FINISH)
-$(BUILD)/top_sd/Vtb_msn_fec_sd: $(COV_FINISH)
+$(BUILD)/top/Vtb_msn_fec_hd: $(COV_HD_FILES) $(COV_FINISH) dv/coverage/msn_cov.vlt
+$(BUILD)/top_sd/Vtb_msn_fec_sd: $(COV_FINISH) dv/coverage/msn_cov.vlt
 $(foreach test,$(UNIT_TESTS) $(SD_UNIT_TESTS) $(SD_ONLY_TESTS) tb_msn_hd_window_e16,$(BUILD)/unit/$(test)/run.ok): \
-  $(COV_FINISH)
+  $(COV_FINISH) dv/coverage/msn_cov.vlt
 endif
 
 .PHONY: coverage coverage-unit coverage-sd coverage-hd coverage-report
