@@ -32,17 +32,16 @@ Not built or not run yet
   applied before sync, and the sets one pass and one block above it are
   rejected under traffic. A set rejected before sync, which the 16-engine
   form checked, is no longer tested.
-* The syndrome store has no synthesis figures at product size, and the full
-  HD top has not been synthesized. One group of 64 index units of the store
-  meets 450 MHz with 488 ps in ``make synth UNITS=msn_hd_synd_group``, where
-  the flow cuts it into its index units before ABC. As one module it ran out
-  of 8 GB in ABC with the area script and did not finish in 40 minutes with
-  the speed script. The store shell with the groups as black boxes ran out of
-  7 GB in Yosys before technology mapping, so the cut that the flow also
-  applies to the shell was checked only at E = 8. A group built from 64
-  copies of a one-unit module also synthesized, but Verilator could not
-  compile the store testbench built from it in useful time, so it is not in
-  the design.
+* The syndrome store meets 450 MHz by 597 ps before placement only without
+  its commit unit, and the full HD top has not been synthesized. The commit
+  unit was synthesized on its own (1,606,750 cells, 16,043 flops), but its
+  timing run ran out of the 7 GB limit, so ``make synth
+  UNITS=msn_hd_syndrome_store`` stops at that step and the store's figure
+  comes from its steps run by hand with the commit unit as a stub. The paths
+  from the commit unit into the groups and the shell are not timed, and the
+  commit unit maps with a single ABC round. A group built from 64 copies of a
+  one-unit module also synthesized, but Verilator could not compile the store
+  testbench built from it in useful time, so it is not in the design.
 * The window plane, band and whole window meet 450 MHz in ``make synth
   UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"`` only after
   OpenROAD ``repair_design -pre_placement`` has buffered the nets that fan out
@@ -195,14 +194,6 @@ Weaknesses
   count, which the top and the unit testbenches set, and the syndrome group
   (8) also runs at GF(2^4) in the formal check, so all three keep their
   parameters and are compiled per instance.
-* The 64-engine HD testbench build still takes longer than the 15 minutes
-  aimed at. In the latest dry run of ``.ci/run`` it was ready 20.5 minutes
-  after the start, beside the SD builds and, at a lower priority, lint and
-  the unit testbenches. Its test sequence compiles into one coroutine of
-  about 19 MB of C++, because Verilator inlines every register access task
-  and refuses to leave a task that uses testbench variables out of line
-  (``/*verilator no_inline_task*/`` stops with an IMPURE error), and that one
-  file takes about 8 minutes of the build.
 * The engine array meets 450 MHz before placement with 84 ps of slack, on a
   path from ``i_flush`` with a 30% port budget through a conflict record. The
   top level has to check that budget.

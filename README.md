@@ -165,7 +165,7 @@ slot commits in one cycle while the output reads a column tile per cycle
 | SD resets in mid-traffic (power-on, TX soft, RX soft, RX soft after an uncorrectable burst) | an APB access and a client word in the first cycle after each | an APB setup phase and a client handshake in the first cycle after each reset; after `i_rst_n` relock and every later word in order; after `RX_SRST` output and counters bit for bit with the model, also with two uncorrectable blocks of the burst in the decoder at the reset; after `TX_SRST` one loss of frame, relock and the words from the relock on in order | `make test` (`sd_rst_por`, `sd_tx_srst`, `sd_srst`, `sd_burst_srst`) |
 | SD PRBS31 end to end, 20 frames at 5.0 dB | no error | 1,650 PRBS31 words, the checker locked, 0 errors and no loss of lock, output and counters bit for bit with the model | `make test` (`sd_prbs`) |
 | HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` (`tb_msn_hd_window`, also run at 16 engines) |
-| Clock | 450 MHz on ASAP7 | met before placement by every HD unit with figures in the Synthesis tables (worst slack 84 ps, engine array) and by every SD unit (worst slack 576 ps, SD decoder, from the soft reset input to `o_lof_frame`). The SD buffers, output unit and decoder meet it with 1,259, 844 and 576 ps since their macro controls are registered per group of at most 16 macros. The window plane, band and whole window meet it with 1,185, 675 and 853 ps after pre-placement buffering of the nets into their bank and row models. The store group meets it with 488 ps (1,836 ps register to register) after it was cut into its index units for ABC. The syndrome store and the full top have no figures | `make synth` |
+| Clock | 450 MHz on ASAP7 | met before placement by every HD unit with figures in the Synthesis tables (worst slack 84 ps, engine array) and by every SD unit (worst slack 576 ps, SD decoder, from the soft reset input to `o_lof_frame`). The SD buffers, output unit and decoder meet it with 1,259, 844 and 576 ps since their macro controls are registered per group of at most 16 macros. The window plane, band and whole window meet it with 1,185, 675 and 853 ps after pre-placement buffering of the nets into their bank and row models. The store group meets it with 582 ps after it was cut into its index units for ABC and its inputs were buffered, and the store without its commit unit with 597 ps. The commit unit and the full top have no timing figures | `make synth` |
 
 ### Build cost of the HD top-level testbench
 
@@ -184,14 +184,21 @@ shared 8-core machine with other builds running.
 | `--unroll-count 16`, `-O0` | 13.5 min at a load of 15 to 19, 3.9 GB | 330 MB in 329 files | 3.8 min for 246 files at eight jobs | `regs_reset` in 27 s |
 | `--unroll-count 16`, `-O1` (`.ci/run`) | 11 min, 3.9 GB | 330 MB | 10.3 min on one job | `regs_reset` in 3.4 s |
 | Engine as a hierarchical block, `-O1` (`.ci/run`) | 8.4 min, 1.6 GB, after 0.5 min for the engine | 230 MB in 185 files, and 2.6 MB in 11 files for the engine | 8.4 min at eight jobs | `regs_reset` in 2.4 s (shared machine) |
+| Each test task in its own `fork`, `-O1` | 3.4 to 3.8 min, 1.7 GB | about 250 MB, largest file 5.9 MB | 2.0 to 5.3 min at eight jobs | unchanged |
 
-The last build took 17 minutes from the start of `.ci/run` in one dry run and
-20.5 in the latest, beside lint and the unit testbenches, against about 22
-before. Its test sequence is about 19 MB of C++ in one function and sets the
-compile time, because Verilator inlines every register access task. Per file,
-`-O1` compiles about a third slower than `-O0` and five times faster than
-`-Os`. The conflict record, the syndrome group and the window plane are still
-compiled per instance (Known issues, Weaknesses).
+Before the last row the test sequence was one function of about 19 MB of C++,
+because Verilator inlines every task it reaches, and its serial compile set
+the build time (20.6 minutes on the loaded machine). Each test task of the
+selection `case` now runs in a `fork` of its own, so Verilator emits 22
+coroutines that compile in parallel, the largest 2.7 MB (`irq`). Built with
+`/usr/bin/time -v` on the shared machine without ccache, the target
+`$(BUILD)/top/Vtb_msn_fec_hd` took 8 min 55 s against 20 min 37 s for the
+same tree before, and 6 min under a lower load, at a peak of 1.7 GB. Every
+`sim.log` of the 118 tests matched the earlier build apart from the
+`$finish` line and speed figures, and every dump file was byte for byte the
+same. Per file, `-O1` compiles about a third slower than `-O0` and five times
+faster than `-Os`. The conflict record, the syndrome group and the window
+plane are still compiled per instance (Known issues, Weaknesses).
 
 `.ci/run` starts the three product-size builds first, with lint, the unit
 testbenches and the model tests beside them at a lower priority, then runs the
@@ -346,8 +353,9 @@ of ABC with 40% more cells.
 |---|---|---:|---:|---:|---:|---|---:|---:|
 | `msn_hd_conflict_record` | none | 83,818 | 0 | 0 | 894 | `i_valid` to `o_record`, 30 levels | 59 min | 1.3 GB |
 | `msn_hd_engine_array` | `msn_hd_engine` (model), `msn_hd_conflict_record` | 3,102,522 | 118,151 | 0 | 84 | `i_flush` to `slot_record` of record 1, 34 levels (register to register 682) | 25 min | 3.0 GB |
-| `msn_hd_synd_group` | none | 619,238 | 23,616 | 0 | 488 | `i_clear` to a slot register, 9 levels (register to register 1,836) | 23 min | 2.4 GB |
-| `msn_hd_syndrome_store` | `msn_hd_synd_group` (model) | | | | | not completed: Yosys out of 7 GB in the fine-grained passes, before the cut | 2.5 min | 6.2 GB |
+| `msn_hd_synd_group` | none | 667,427 | 23,616 | 0 | 582 | `i_cross_column_enable` to a slot register, 21 levels, after repair with input buffers (register to register 1,896) | 23 min | 2.4 GB |
+| `msn_hd_synd_commit` | none | 1,606,750 | 16,043 | 0 | | not timed: the timing run ran out of 7 GB | 37 min | 3.5 GB |
+| `msn_hd_syndrome_store` | `msn_hd_synd_group` (model), `msn_hd_synd_commit` (pins only) | 6,122,955 without the commit unit, 7,729,705 with it | 194,308 without, 210,351 with | 0 | 597, commit unit not timed | `i_ingest_row` to a column coefficient register of the ingest unit, 24 levels, after repair (register to register 726) | 15 min for the shell | 1.6 GB |
 | `msn_hd_window_bank` | none | 607 | 104 | 1 | 1,186 | `i_commit_rd` to `valid_r`, 11 levels (register to register 1,853) | 7 s | 0.16 GB |
 | `msn_hd_window_plane` | `msn_hd_window_bank` (model) | 631,057 | 106,508 | 1,024 | 1,185 | `i_clear_slot` to a bank clear input, 6 levels (register to register 1,721) | 11 s | 0.21 GB |
 | `msn_hd_window_band_row` | none | 20,153 | 1,024 | 0 | 1,139 | `i_land_band` to a band register, 10 levels (register to register 1,942) | 43 s | 0.17 GB |
@@ -378,21 +386,41 @@ Notes on these units:
   syndromes and its own crossing map, and the group is the black box. As one
   module, the group did not finish ABC in 40 minutes with the speed script, and
   the area script ran out of 8 GB. Cut into its 64 index units, it took
-  17 minutes in ABC (about 9,600 cells per unit). Its row was measured by the
-  timing command of `make synth UNITS=msn_hd_synd_group`, run by hand on the
-  netlist without writing the timing model (1.5 minutes). The full timing run,
-  which also writes the model, had not finished after 19 minutes at 3.5 GB and
-  was stopped, so the group model that the store needs was not written.
-- The store shell (ingest, commit, read and check logic, with the eight groups
-  as black boxes) ran out of the 7 GB address space limit of its Yosys run
-  after 2.5 minutes, in the fine-grained passes and so before it could be cut.
-  The cut of the shell was run only by hand, on the fine-grained netlist of a
-  store with E = 8 (823,974 cells), where 702,407 cells fell into the 88
-  slices. ABC and the timing run were not run on it.
+  17 minutes in ABC (about 9,600 cells per unit). Before its inputs were
+  buffered it met the period by 488 ps, from `i_clear` to a slot register.
+- The store shell first ran out of its 7 GB limit in the fine-grained passes,
+  before it could be cut. The commit unit (`msn_hd_synd_commit`) is the large
+  part, with 1,024 alpha-power tables (64 engines, four flips, four
+  syndromes), so it is now a black box of the store and is synthesized on its
+  own. The shell and the commit unit are cut at the word level
+  (`syn/synth_slices.tcl`), and each batch of slices is mapped in a Yosys run
+  of its own (`syn/synth_slice_map.tcl`), two at a time. The commit unit maps
+  with a single round of the speed script (`syn/abc_slices.script`, 45 s per
+  engine against 2.7 minutes for one engine's own terms with the full script),
+  so its netlist is less optimized than those of the other units.
+- The shell (ingest, selects, read and check logic) came to 747,827 cells and
+  5,380 flops before repair. Timed with the eight group models and without
+  repair it missed by 9,014 ps, because an unbuffered slot select drives the
+  inputs of all eight groups, and with repair of the shell alone by 2,426 ps,
+  because a group input pin loads up to 280 fF. With the group inputs buffered
+  (`buffer_ports -inputs`) and the shell repaired, the store meets the period
+  by 597 ps. The group row is also after this repair, and its model is written
+  from the slack of each port in one timing run (`syn/port_model.tcl`, 3.5
+  minutes), because `write_timing_model` did not finish a group in 19 minutes.
+  On slices of an earlier group netlist the port model matched
+  `write_timing_model` within 0.002 ps and 0.0005 fF. It has no hold arcs.
+- The store row comes from the steps of `make synth UNITS=msn_hd_syndrome_store`
+  run by hand, with the commit unit as a stub that has pins and no timing
+  arcs, because the commit unit's timing run ran out of 7 GB (7.3 GB
+  resident). The target itself stops at that step. Every path from the commit
+  unit (own terms, hit vectors, scales and slot selects) into the groups and
+  the shell is therefore untimed. The group netlist was reused from an earlier
+  run of the same recipe on the same RTL, and its time and memory are from
+  that run.
 - The inverted clear of each slot feeds all 64 index units of a group. It is
   placed in the last slice, where ABC sees one unit of load, so a single
-  `BUFx2` drives 324 pins with 548 ps of delay on the worst path. The group
-  still meets the period by 488 ps, so it is not repaired.
+  `BUFx2` drives 324 pins with 548 ps of delay on the worst path of the
+  netlist before repair.
 - A group built from 64 copies of a module for one index unit was tried, with
   the own terms and hit vectors of the commit unit split per engine in the same
   way. The index unit synthesized in 1.8 minutes to 9,523 cells and 369 flops
