@@ -89,15 +89,28 @@ Not built or not run yet
   ``.ci/run`` near its hour). All 30 passed on the build of the dry run and
   again on the current tree, with 16 to 104 uncorrectable blocks at the
   highest rates.
-* ``make coverage`` does not exist yet. ``make formal`` exists and runs
-  outside CI. It proves by k-induction (depth 6, one task per component index)
-  that the syndromes the store holds equal a running sum of the syndrome
-  contributions of every bit that ingest wrote and commits toggled, at
-  GF(2^4), M_MAX = 8, E = 2 and T_MAX = 2. That this running sum equals the
-  syndrome recomputed from the window data is checked only in the
-  Verilator run of the same harness, because every solver tried stalled at
-  step 3 or 4 on the recomputation. No FIFO has a proof of nothing lost or
-  duplicated.
+* ``make coverage`` runs outside CI. It reruns every list of ``make test``
+  with line, branch and cover-point coverage and passed its first full run
+  with lines at 2,569 of 2,574 (99.8%), branches at 1,107 of 1,116 (99.2%) and
+  all 51 cover points hit. It took about 2 hours 8 minutes with its three
+  groups run one after another (about 55 minutes with them in parallel), so
+  adding it to ``.ci/run`` would take the run well past its hour. Those
+  figures predate the change that leaves testbench code out of the line
+  counters, which was run only on ``tb_msn_rx_aligner``. The unhit branches
+  are in ``msn_hd_window_out`` (``first_beat_lead``), ``msn_frame_sequencer``,
+  ``msn_rx_egress_descramble`` and ``msn_sd_dec_schedule``.
+* ``make formal`` runs in CI beside the mutants. Its store proof, by
+  k-induction (depth 6, one task per component index), shows that the
+  syndromes the store holds equal a running sum of the syndrome contributions
+  of every bit that ingest wrote and commits toggled, at GF(2^4), M_MAX = 8,
+  E = 2 and T_MAX = 2. That this running sum equals the syndrome recomputed
+  from the window data is checked only in the Verilator run of the same
+  harness, because every solver tried stalled at step 3 or 4 on the
+  recomputation. The transmit ingress, the egress FIFO and the beat queue are
+  proved to keep order and to lose or duplicate nothing, the ingress with
+  8-bit client words and the egress FIFO with 8 entries. Their full width and
+  shipped depth are checked in simulation only, and the block queue of
+  ``msn_rx_latency`` has no proof.
 
 Failing tests
 -------------

@@ -93,10 +93,11 @@ weakness of both builds.
 
 ## Running
 
-The test command is `make lint test elab`, followed by `make mutants`
-(`.ci/run` runs both and installs the Python packages it needs). Tools:
-Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with NumPy,
-galois and pytest.
+The test command is `make lint test elab`, followed by `make mutants` and
+`make formal` side by side (`.ci/run` runs them all and installs the Python
+packages it needs). Tools: Verilator 5.052, slang, Yosys with `read_slang`,
+SymbiYosys and eqy with yices and Bitwuzla, Python 3.11 with NumPy, galois
+and pytest.
 
 | Target | What it runs |
 |---|---|
@@ -106,6 +107,8 @@ galois and pytest.
 | `make test-sd`, `make lint-sd`, `make elab-sd` | the SD decoder testbench and SD top-level tests, the Verilator lint and the Yosys elaboration of the SD top, each also part of `make test`, `make lint` or `make elab` |
 | `make longrun` | 50,000 looped-back frames at m = 256 with the default tolerance, failing on any loss of frame (outside CI) |
 | `make mutants` | the planted-fault table `dv/mutants/mutants.tsv` against its tests |
+| `make formal` | SymbiYosys proofs of the syndrome store, the transmit ingress, the egress FIFO and the beat queue at small sizes, with the same properties as SVA in Verilator under random traffic |
+| `make coverage` | every list of `make test` again with line, branch and cover-point coverage, failing below 90% or on a missed cover point (outside CI) |
 | `make synth`, `make pnr` | ASAP7 synthesis and layout in the OpenROAD flow (outside CI) |
 
 HD top-level tests build the product configuration with 64 engines. The SD
