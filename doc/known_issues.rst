@@ -24,10 +24,6 @@ Not built or not run yet
   the RTL and tests of the final tree, all 118 HD and 21 SD top-level tests
   passed, the 13 added HD tests (``rx_rate_w8_<m>_<t>`` and
   ``rx_mode_lost_noisy``) among them.
-* ``.ci/run`` passed in 62 minutes in its latest dry run, on a machine that
-  other work shared, against the 60 minutes aimed at. The runner's order
-  with the proof rows first and the proofs of M08, M20 and M52 came after
-  that run and have not been through a dry run.
 * ``rx_cfg_limit_<m>`` now takes its legal path: the set at the limit is
   applied before sync, and the sets one pass and one block above it are
   rejected under traffic. A set rejected before sync, which the 16-engine

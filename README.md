@@ -206,8 +206,8 @@ plane are still compiled per instance (Known issues, Weaknesses).
 `.ci/run` starts the three product-size builds first, with lint, the unit
 testbenches and the model tests beside them at a lower priority, then runs the
 top-level tests of both builds together with the elaboration, and
-`make mutants` last. The unit testbenches compile at `-O1`, which brought the
-engine array testbench from 23 to 13 minutes on two jobs. Verilator 5.052
+`make mutants` and `make formal` last. The unit testbenches compile at `-O1`,
+which brought the engine array testbench from 23 to 13 minutes on two jobs. Verilator 5.052
 gives the two outputs of a hierarchical block two separate targets of one
 make rule, so a parallel build could verilate the SD engine twice at once and
 compile a header that the other run was still writing. This failed the SD top
@@ -215,18 +215,18 @@ build in one dry run. The builds with hierarchical blocks now verilate
 without `--build`, which verilates each block once, and run the generated
 makefile afterwards.
 
-A dry run of `.ci/run` on a clean clone with an empty HOME passed in 62
-minutes on the 8-core machine, which a synthesis run and formal proofs of
-other work shared (peak use of the machine 21.8 GB, of which the run took
-about 14). The HD top-level testbench was ready after 20.5 minutes, lint, the
-unit testbenches and the model tests ended after 31.5, the 118 HD and 21 SD
-top-level tests and the elaboration after 43, and `make mutants` took the last
-19 minutes (45 killed, 4 proved equivalent, 3 listed, 0 unresolved), with
-engine array rows of 7 to 8 minutes against 19 before. The eqy proof of M47
-(7.5 minutes) started last and ended the run. The mutant runner now starts
-the rows with a proof first, and the three rows proved since (M08, M20 and
-M52, at most 3.7 minutes each) replace the three listed ones, but that order
-has not been through a dry run yet.
+A dry run of `.ci/run` on a clean clone with an empty HOME passed in 45.6
+minutes (2,738 s) on the 8-core machine with no other work running, at a peak
+use of the machine of 17.8 GB, about 3 GB of it before the run. The SD top
+testbench was ready after 3.5 minutes and the HD top testbench after 7.5, and
+lint, the unit testbenches and the model tests ended after 10.5. The 118 HD
+and 21 SD top-level tests and the elaboration ended after 27 minutes. The last
+19 minutes ran `make mutants` (45 killed, 7 proved equivalent, 1 waived,
+0 unresolved), with `make formal` beside it for its first 6 minutes. An
+earlier run of CI on this machine ran out of disk in `make mutants`, because
+every row kept its copy and builds (13 GB for the table). The runner now
+removes them once a row has its verdict and keeps the row's logs, and the
+table took at most 2.7 GB in a dry run.
 
 ### HD latency per mode
 
