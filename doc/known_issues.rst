@@ -33,7 +33,7 @@ Not built or not run yet
   unit was synthesized on its own (1,606,750 cells, 16,043 flops), but its
   timing run ran out of the 7 GB limit, so ``make synth
   UNITS=msn_hd_syndrome_store`` stops at that step and the store's figure
-  comes from its steps run by hand with the commit unit as a stub. The paths
+  comes from its steps run outside the target with the commit unit as a stub. The paths
   from the commit unit into the groups and the shell are not timed, and the
   commit unit maps with a single ABC round. A group built from 64 copies of a
   one-unit module also synthesized, but Verilator could not compile the store
@@ -167,7 +167,7 @@ checks out.
 
 The proof times below are those of ``dv/mutants/run_mutants.py --only``,
 the runner of ``make mutants``. The hour-long runs without lemmas were made
-by hand with ABC's signal correspondence and PDR, on a machine whose load
+outside the runner with ABC's signal correspondence and PDR, on a machine whose load
 average was near 20 on 8 cores.
 
 ===  ==========================  =====  ==========================================
@@ -236,7 +236,7 @@ Weaknesses
 * Band 0 of the window output has 0 cycles of slack in every legal
   configuration at 64 engines, so one more cycle in the fill path fires
   ``band_due_a``. The bound script copies the output leads and the fill
-  policy from the RTL by hand, and a 606-phase sweep showed they agree today.
+  policy from the RTL as typed-in constants, and a 606-phase sweep showed they agree today.
 * The window flip planes use 28% of each ``fakeregfile_128x64`` macro, and
   the SD decoder buffers 35% of theirs (640 macros). Neither has been through
   layout.

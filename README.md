@@ -372,7 +372,7 @@ Notes on these units:
   array. It has a clock port for its assertions only, and `syn/sta.tcl` gives
   no port budget to a unit without registers or timing models, so its slack is
   the period minus its delay of 1,326 ps. The slack of 894 ps was measured by
-  the timing command of `make synth UNITS=msn_hd_conflict_record`, run by hand
+  the timing command of `make synth UNITS=msn_hd_conflict_record`, run outside the target
   on the existing netlist without a new Yosys run (17 s, 0.45 GB). The array
   times it again from register to register.
 - The engine takes its 4-bit tag from the scheduler package. Its row in the
@@ -413,7 +413,7 @@ Notes on these units:
   On slices of an earlier group netlist the port model matched
   `write_timing_model` within 0.002 ps and 0.0005 fF. It has no hold arcs.
 - The store row comes from the steps of `make synth UNITS=msn_hd_syndrome_store`
-  run by hand, with the commit unit as a stub that has pins and no timing
+  run outside the target, with the commit unit as a stub that has pins and no timing
   arcs, because the commit unit's timing run ran out of 7 GB (7.3 GB
   resident). The target itself stops at that step. Every path from the commit
   unit (own terms, hit vectors, scales and slot selects) into the groups and
@@ -453,7 +453,7 @@ Notes on these units:
   cell that decodes a slot drove four clear bits of every bank (4,096 pins,
   2.4 pF), and each write address register drove 1,024 bank pins directly
   (-12,615 ps register to register). The repair inserts 9,447 buffers in 36
-  nets. A repair by hand without `-pre_placement`, which only resized cells,
+  nets. A repair without `-pre_placement`, which only resized cells,
   left the plane at -12,615 ps. The band missed by 396 ps on an inverter that
   drove all 64 band rows, and the repair inserts 178 buffers in 125 nets. The
   two repairs and their timing runs took 1.9 minutes at 1.1 GB.
@@ -465,7 +465,7 @@ Notes on these units:
   4.4 GB. The timing runs before and after repair took 2.8 and 2.7 minutes.
   The whole `make synth` run of the three units took 52 minutes. The input
   budget was then limited to register inputs and outputs, so that unloaded
-  pins are not timed as path ends, and the timing command run again by hand on
+  pins are not timed as path ends, and the timing command run again outside the target on
   the netlists of that run gave the same summary lines and total negative
   slack for the plane, the band, their black boxes and the repaired window.
 - The RAM wrapper maps every array behind it to `fakeregfile_128x64` tiles
@@ -572,7 +572,7 @@ Notes on these units:
   the output unit and 83 of the decoder. It resized 3 cells of the decoder
   and nothing else, and inserted no buffer, so every figure after repair
   equals that of the Yosys netlist. The buffering of the layout flow has not
-  been run on these units. `repair_design -pre_placement`, tried by hand on
+  been run on these units. `repair_design -pre_placement`, tried outside the target on
   the output unit before the change, rebuffered the whole netlist (12,852
   buffers on 81,823 nets), so the flow does not use it.
 - Cells and flops of the decoder include its 16 engines, the buffers and the
