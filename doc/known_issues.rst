@@ -82,9 +82,9 @@ Not built or not run yet
   every HD mode at W = 7 and two passes over 100 frames at three error rates)
   are split between ``make test`` (the 15 middle rates, which pass) and
   ``make test-dec-full`` (the 30 lowest and highest rates, outside CI, to keep
-  ``.ci/run`` near its hour). All 30 passed on the build of the dry run and
-  again on the current tree, with 16 to 104 uncorrectable blocks at the
-  highest rates.
+  ``.ci/run`` near its hour). All 30 passed on the current tree, with the
+  ``LATENCY`` reads of the decoder runs checked, in 20 minutes at eight jobs
+  including the build.
 * ``make coverage`` runs outside CI. It reruns every list of ``make test``
   with line, branch and cover-point coverage and passed its first full run
   with lines at 2,569 of 2,574 (99.8%), branches at 1,107 of 1,116 (99.2%) and
