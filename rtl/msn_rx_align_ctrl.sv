@@ -316,7 +316,9 @@ module msn_rx_align_ctrl
   end
 
   // OUTPUTS
-  assign o_derotate = state_nxt == ALIGN_SYNC;
+  // The word in which loss is declared still ends the last block received in sync, so it is
+  // derotated too.
+  assign o_derotate = state_nxt == ALIGN_SYNC || state_r == ALIGN_SYNC;
   assign o_sync     = state_r == ALIGN_SYNC;
   assign o_m_sel    = frame_m_r;
   assign o_state    = state_r;

@@ -371,7 +371,7 @@ module tb_msn_rx_aligner;
       model_pending = 1'b0;
     end
 
-    data = (model_state == ALIGN_SYNC) ? model_derotate(raw, model_rot) : raw;
+    data = (model_state == ALIGN_SYNC || result.loss) ? model_derotate(raw, model_rot) : raw;
     model_words++;
   endfunction
 
