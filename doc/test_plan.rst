@@ -214,7 +214,8 @@ by ``check_tx.py``.
        every m, and no pass at the test's m or at one other m):
        ``RX_CFG_REJECTED``, nothing pending or waiting, the active set
        unchanged over two frames, and every client word delivered without
-       ``o_rx_tuser``. A set rejected before sync is not tested
+       ``o_rx_tuser``. Sets rejected before sync are covered by
+       ``rx_cfg_early``
    * - ``irq``
      - every interrupt source that a correct block can raise, except
        ``RX_CFG_APPLIED`` (``irq_64``), the PRBS bits, ``TX_UNDERRUN`` and
@@ -463,6 +464,19 @@ at E = 64:
        word, and ``CNT_PRBS_ERR`` must equal its count after each phase
 
 They are listed in ``dv/tests/tests.txt`` with the other HD tests and run in
+   * - ``rx_cfg_early``
+     - receive sets outside the limit committed before sync at m = 512 with
+       ``RX_CFG_REJECTED`` and ``RX_CFG_APPLIED`` enabled: on an idle line
+       (one pass more at m = 256, one block more, W of 4 and 0, no pass at
+       m = 384), in hunt on a line of noise (W of 9, one block more, no pass
+       at m = 512) and in presync (one pass more at m = 512). Each must set
+       ``RX_CFG_REJECTED`` alone and ``o_irq``, leave ``RX_COMMIT``,
+       ``RX_COMMIT_PENDING`` and ``RX_CFG_WAIT`` at 0 and keep
+       ``RX_ACTIVE`` and ``RX_PASSES_ACTIVE``. The legal set after each group
+       (W = 6 and W = 5 at the limit, then W = 7 with two passes) must apply
+       at once with ``RX_CFG_APPLIED`` alone. The receiver then locks on the
+       last set and decodes 12 frames at 1e-3 against the model, which gets
+       every commit from the dump and judges the sets itself
 ``make test``. The known issues document says which have run.
 
 The directed cases are error patterns kept in ``gen_cases.py``. The DR-2

@@ -192,6 +192,8 @@ class DecoderConfig:
         return self.passes[mm.M_VALUES.index(m)]
 
     def valid(self) -> bool:
+        if not mm.RX_WINDOW_MIN <= self.window <= mm.RX_WINDOW_MAX:
+            return False
         return all(p >= 1 and p * (self.window - 1) * mm.HD_LINE_W <= self.engines * m
                    for p, m in zip(self.passes, mm.M_VALUES))
 
@@ -503,15 +505,16 @@ class WindowRun:
 class Settings:
     """Receive sets of the windows, from the commits (cycle of the write, set) of a test.
 
-    A set with the active W applies at the next frame start after its commit, so its passes
-    hold from the period that starts D_P later. A set that changes W is held, with all its
-    passes, until the window is empty and applies to the next window.
+    A set outside the configuration limit is rejected at its commit and changes nothing. A set
+    with the active W applies at the next frame start after its commit, so its passes hold from
+    the period that starts D_P later. A set that changes W is held, with all its passes, until
+    the window is empty and applies to the next window.
     """
 
     def __init__(self, cfg: DecoderConfig, commits) -> None:
         self.active = cfg
         self.held = None
-        self.commits = sorted(commits or [], key=lambda c: c[0])
+        self.commits = sorted((c for c in commits or [] if c[1].valid()), key=lambda c: c[0])
         self.last = None
 
     def _within(self, win: Window, end: int | None) -> None:

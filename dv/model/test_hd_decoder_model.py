@@ -690,6 +690,31 @@ def test_a_split_header_holds_the_output_and_the_old_window():
     offset = (mm.HD_LINE_W - 64 - sum(len(f.bits) for f in frames[:first_new])) % mm.HD_LINE_W
     bits, starts = line_bits(frames, offset=offset)
     header_word = (starts[first_new] + mm.HDR_W - 1) // mm.HD_LINE_W
+def test_rejected_receive_sets_change_nothing():
+    mode = mm.mode_value(512, 4)
+    frames, _ = transmit(mode, [0, 0] + [100] * 6 + [0] * 10)
+    bits, starts = line_bits(frames)
+    words = mm.pack_line(bits[:len(bits) // mm.HD_LINE_W * mm.HD_LINE_W])
+    cycles = np.arange(len(words), dtype=np.int64) + 300
+    base = dm.DecoderConfig()
+    legal = dm.DecoderConfig(window=6, passes=(2, 3, 3, 4, 5))
+    rejected = [dm.DecoderConfig(window=8), dm.DecoderConfig(window=4, passes=(1,) * 5),
+                dm.DecoderConfig(window=9, passes=(1,) * 5),
+                dm.DecoderConfig(passes=(2, 2, 0, 3, 4)),
+                dm.DecoderConfig(window=6, passes=(2, 3, 3, 4, 6))]
+    assert legal.valid() and not any(cfg.valid() for cfg in rejected)
+
+    # before the first block the last legal set holds, whatever is rejected after it
+    commits = [(10, rejected[0]), (20, legal)] + [(30 + n, cfg) for n, cfg in enumerate(rejected)]
+    result = dm.run(words, cycles, base, commits=commits)
+    assert result.windows[0].cfg == legal and not result.windows[0].changes
+
+    # in sync a rejected set neither applies at the frame nor waits for an empty window
+    late = [(int(starts[4]) // mm.HD_LINE_W + 300 + 40, cfg) for cfg in rejected]
+    result = dm.run(words, cycles, base, commits=late)
+    assert result.windows[0].cfg == base and not result.windows[0].changes
+
+
     assert header_word == starts[first_new] // mm.HD_LINE_W + 1
     gap = 300
     result = receive(bits, gaps={header_word: gap})

@@ -336,6 +336,10 @@ module tb_msn_fec_hd
       fork
         test_rx_cfg_traffic(error_rate);
       join
+      "rx_cfg_early":
+      fork
+        test_rx_cfg_early(error_rate);
+      join
       "rst_loopback":
       fork
         test_rst_loopback();

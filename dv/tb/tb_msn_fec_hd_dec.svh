@@ -161,3 +161,188 @@ task automatic test_dec_srst();
   result("rx_words", $sformatf("%0d", sink.compared));
   finish_tx();
 endtask
+
+// TEST: RX_CFG_EARLY
+// Receive sets outside the configuration limit are committed before sync: on an idle line, in
+// hunt on a line of noise and in presync. Each must raise RX_CFG_REJECTED and o_irq, leave
+// nothing pending and keep the active set, and the next legal set must apply at once. The
+// receiver then locks on the last legal set, and the decoder model checks the output from the
+// dump, where every commit is listed so that the model judges the sets itself.
+localparam real EARLY_NOISE_RATE = 0.5;  // line error rate that keeps the aligner in hunt
+localparam int EARLY_NOISE_CYCLES = 400;
+
+task automatic early_state(string what, logic [1:0] state);
+  logic [31:0] status;
+  reg_read(REG_STATUS, status);
+  if (status[STATUS_RX_STATE_LSB+:2] != state)
+    $fatal(1, "%s: STATUS 0x%08h, expected RX_STATE %0d", what, status, state);
+endtask
+
+task automatic early_irq(string what, bit rejected);
+  logic [31:0] irq;
+  reg_read(REG_IRQ_STATUS, irq);
+  if (irq[IRQ_RX_CFG_REJECTED] != rejected || irq[IRQ_RX_CFG_APPLIED] == rejected)
+    $fatal(
+        1,
+        "%s: IRQ_STATUS 0x%08h, expected %s",
+        what,
+        irq,
+        rejected ? "RX_CFG_REJECTED alone" : "RX_CFG_APPLIED alone"
+    );
+  if (!o_irq) $fatal(1, "%s: o_irq low with IRQ_STATUS 0x%08h", what, irq);
+  reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_RX_CFG_APPLIED | 32'h1 << IRQ_RX_CFG_REJECTED);
+  wait_cycles(2);
+  if (o_irq) $fatal(1, "%s: o_irq high after clearing IRQ_STATUS", what);
+endtask
+
+task automatic early_active(string what, logic [31:0] cfg, logic [31:0] passes);
+  logic [31:0] active;
+  logic [31:0] active_passes;
+  reg_read(REG_RX_ACTIVE, active);
+  reg_read(REG_RX_PASSES_ACTIVE, active_passes);
+  if (active != cfg || active_passes != passes)
+    $fatal(
+        1,
+        "%s: RX_ACTIVE 0x%08h RX_PASSES_ACTIVE 0x%08h, expected 0x%08h 0x%08h",
+        what,
+        active,
+        active_passes,
+        cfg,
+        passes
+    );
+  reg_expect(REG_RX_COMMIT, 32'h0);
+  reg_expect(REG_STATUS, 32'h0, 32'h1 << STATUS_RX_COMMIT_PENDING | 32'h1 << STATUS_RX_CFG_WAIT);
+endtask
+
+task automatic early_reject(string what, logic [31:0] cfg, logic [31:0] passes,
+                            logic [31:0] kept_cfg, logic [31:0] kept_passes);
+  if (limit_set_fits(cfg, passes)) $fatal(1, "%s: the set to reject is legal", what);
+  rx_commit_logged(cfg, passes);
+  wait_cycles(2);
+  early_irq(what, 1'b1);
+  early_active(what, kept_cfg, kept_passes);
+  $display("rx_cfg_early: %s rejected (RX_CFG 0x%08h, RX_PASSES 0x%05h)", what, cfg,
+           passes[19:0]);
+endtask
+
+task automatic early_accept(string what, logic [31:0] cfg, logic [31:0] passes);
+  if (!limit_set_fits(cfg, passes)) $fatal(1, "%s: the set to apply is not legal", what);
+  rx_commit_logged(cfg, passes);
+  wait_cycles(2);
+  early_irq(what, 1'b0);
+  early_active(what, cfg, passes);
+  $display("rx_cfg_early: %s applied (RX_CFG 0x%08h, RX_PASSES 0x%05h)", what, cfg, passes[19:0]);
+endtask
+
+function automatic logic [31:0] early_cfg(int window);
+  logic [31:0] cfg;
+  cfg = RX_CFG_RESET;
+  cfg[3:0] = 4'(window);
+  return cfg;
+endfunction
+
+function automatic logic [31:0] early_passes(logic [31:0] passes, m_sel_e m_sel, int value);
+  logic [31:0] field;
+  field = passes;
+  field[PASSES_W*int'(m_sel)+:PASSES_W] = PASSES_W'(value);
+  return field;
+endfunction
+
+task automatic test_rx_cfg_early(real error_rate);
+  localparam logic [31:0] ONE_PASS = 32'h0001_1111;
+  logic   [31:0] cfg_idle;
+  logic   [31:0] passes_idle;
+  logic   [31:0] cfg_hunt;
+  logic   [31:0] passes_hunt;
+  logic   [31:0] cfg_lock;
+  logic   [31:0] passes_lock;
+  logic   [31:0] limit_7;
+  logic   [31:0] limit_5;
+  logic   [31:0] status;
+  longint        deadline;
+  int            frames;
+
+  if (!$value$plusargs("frames=%d", frames)) frames = 12;
+  if (test_mode.m_sel != M_512) $fatal(1, "rx_cfg_early needs m = 512 for a long presync");
+  limit_7 = limit_passes_field(7);
+  limit_5 = limit_passes_field(5);
+  if (limit_7 == 0 || limit_5 == 0)
+    $fatal(1, "rx_cfg_early needs legal sets at W = 5 and 7, none at %0d engines", ENGINES);
+  cfg_idle    = early_cfg(6);
+  passes_idle = limit_passes_field(6);
+  cfg_hunt    = early_cfg(5);
+  passes_hunt = limit_5;
+  cfg_lock    = early_cfg(7);
+  passes_lock = 32'h0002_2222;
+  rx_dump.record("rx_initial_active", 64'(RX_CFG_RESET));
+  rx_dump.record("rx_initial_passes", 64'(RX_PASSES_RESET));
+  reg_write(REG_IRQ_STATUS, IRQ_MASK);
+  reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_RX_CFG_APPLIED | 32'h1 << IRQ_RX_CFG_REJECTED);
+  tx_configure(test_mode, 1'b0, 32'h0);
+  line.mode = READY_ALWAYS;
+
+  // idle line
+  if (i_rx_line_valid || receiver.words_sent != 0) $fatal(1, "receive line not idle");
+  early_state("idle line", ALIGN_HUNT);
+  early_reject("idle line, one more pass at m = 256", RX_CFG_RESET,
+               early_passes(RX_PASSES_RESET, M_256, int'(limit_7[3:0]) + 1), RX_CFG_RESET,
+               RX_PASSES_RESET);
+  early_reject("idle line, one more block", early_cfg(8), limit_7, RX_CFG_RESET, RX_PASSES_RESET);
+  early_reject("idle line, W = 4", early_cfg(4), ONE_PASS, RX_CFG_RESET, RX_PASSES_RESET);
+  early_reject("idle line, W = 0", early_cfg(0), ONE_PASS, RX_CFG_RESET, RX_PASSES_RESET);
+  early_reject("idle line, no pass at m = 384", RX_CFG_RESET,
+               early_passes(RX_PASSES_RESET, M_384, 0), RX_CFG_RESET, RX_PASSES_RESET);
+  early_accept("idle line, W = 6 at the limit", cfg_idle, passes_idle);
+  if (receiver.words_sent != 0) $fatal(1, "receive line not idle");
+
+  // hunt on a line of noise
+  rx_start_loopback(0, 0, EARLY_NOISE_RATE);
+  while (receiver.words_sent == 0) @(posedge i_clk);
+  wait_cycles(8);
+  early_state("hunt", ALIGN_HUNT);
+  early_reject("hunt, W = 9", early_cfg(9), ONE_PASS, cfg_idle, passes_idle);
+  early_reject("hunt, one more block", early_cfg(7), passes_idle, cfg_idle, passes_idle);
+  early_reject("hunt, no pass at m = 512", cfg_idle, early_passes(passes_idle, M_512, 0), cfg_idle,
+               passes_idle);
+  early_accept("hunt, W = 5 at the limit", cfg_hunt, passes_hunt);
+  wait_cycles(EARLY_NOISE_CYCLES);
+  early_state("hunt after the commits", ALIGN_HUNT);
+
+  // presync, with the shadow of the set to reject written in hunt
+  reg_write(REG_RX_CFG, cfg_hunt);
+  reg_write(REG_RX_PASSES, early_passes(passes_hunt, M_512, int'(passes_hunt[19:16]) + 1));
+  receiver.error_rate = error_rate;
+  deadline = now() + frames_to_cycles(3.0, test_mode);
+  do begin
+    if (now() > deadline) $fatal(1, "no presync within three frames of a clean line");
+    reg_read(REG_STATUS, status);
+    if (status[STATUS_RX_STATE_LSB+:2] == ALIGN_SYNC) $fatal(1, "sync read before presync");
+  end while (status[STATUS_RX_STATE_LSB+:2] != ALIGN_PRESYNC);
+  early_reject("presync, one more pass at m = 512", cfg_hunt,
+               early_passes(passes_hunt, M_512, int'(passes_hunt[19:16]) + 1), cfg_hunt,
+               passes_hunt);
+  early_state("presync after the rejection", ALIGN_PRESYNC);
+  early_accept("presync, W = 7 with two passes", cfg_lock, passes_lock);
+  early_state("presync after the legal set", ALIGN_PRESYNC);
+
+  // lock and traffic on the last legal set
+  wait_rx_sync(test_mode, frames_to_cycles(3.0, test_mode) + 2000);
+  early_active("sync", cfg_lock, passes_lock);
+  reg_expect(REG_IRQ_STATUS, 32'h0, 32'h1 << IRQ_RX_CFG_APPLIED | 32'h1 << IRQ_RX_CFG_REJECTED);
+  rx_dump.record("rx_commits", 64'(rx_commit_count));
+  sink.check     = rx_dump.model_only ? SINK_NONE : SINK_LOOPBACK;
+  client.mode    = SOURCE_RATE;
+  rx_first_index = client.offered;
+  client.enable  = 1'b1;
+  wait_segment_frames(monitor.segment_frames + frames);
+  rx_wait_delivered();
+  early_active("end", cfg_lock, passes_lock);
+  snapshot();
+  expect_counter(CNT_RX_WORDS, longint'(sink.received));
+  expect_counter(CNT_LOF, 0);
+  $display("rx_cfg_early %s: %0d words delivered, %0d line errors", mode_name(test_mode),
+           sink.received, receiver.errors_injected);
+  result("rx_words", $sformatf("%0d", sink.received));
+  result("rx_commits", $sformatf("%0d", rx_commit_count));
+  finish_tx();
+endtask
