@@ -182,7 +182,8 @@ by ``check_tx.py``.
        the alignment word straddling two words under 270 degrees, start
        offsets at the word boundaries, loss after five bad words and not four,
        header errors, bit slip; the cases without a loss are also checked by
-       ``check_dec.py``
+       ``check_dec.py``. A header error marks its own block and, when the
+       frame pairs with the one before it, that block as well
    * - ``rx_mode_lost_countdown``
      - t changes at m = 320 with seven of the eight drain headers corrupted,
        then back with all drain headers and the first new header corrupted;
@@ -305,6 +306,19 @@ output.
    * - ``rx_case_loss_block``
      - a loss declared at a frame: that frame delivers no block and the
        block before it is delivered whole (R4-3)
+   * - ``rx_mode_restart_hdr_err``
+     - a far-end restart from t = 2 into t = 4 at m = 320 without a drain,
+       whose first header has four errors, so its block pairs with the last
+       t = 2 block in the t = 2 layout. Errors in that first new block are
+       placed so that the decodes of the wrong pair flip six bits in one row
+       of the old block, a codeword of its row component, and leave every
+       syndrome of both pairs zero. The new headers then decode only in every
+       other frame, so the switch comes after the old block has left. The
+       old block must carry ``o_rx_tuser`` because the frame after it had a
+       header error and pairs with it; without that rule it would leave
+       wrong and unmarked. Words, ``o_rx_tuser``, ``RX_MODE_CHANGE`` and the
+       counters against the decoder model, and every unmarked word against
+       the words sent (``check_dec.py --unmarked-sent``)
    * - ``rx_cfg_traffic``
      - receive sets committed while frames flow: a set with the same W
        takes effect at the next frame start, a W change waits for an empty
@@ -450,6 +464,19 @@ at E = 64:
        320 to 512, where W = 8 is the largest W that two passes allow.
        ``RX_PASSES`` is 0x22221, because two passes at m = 256 need W = 7 or
        less and one pass keeps the set legal there
+   * - ``rx_cfg_early``
+     - receive sets outside the limit committed before sync at m = 512 with
+       ``RX_CFG_REJECTED`` and ``RX_CFG_APPLIED`` enabled: on an idle line
+       (one pass more at m = 256, one block more, W of 4 and 0, no pass at
+       m = 384), in hunt on a line of noise (W of 9, one block more, no pass
+       at m = 512) and in presync (one pass more at m = 512). Each must set
+       ``RX_CFG_REJECTED`` alone and ``o_irq``, leave ``RX_COMMIT``,
+       ``RX_COMMIT_PENDING`` and ``RX_CFG_WAIT`` at 0 and keep
+       ``RX_ACTIVE`` and ``RX_PASSES_ACTIVE``. The legal set after each group
+       (W = 6 and W = 5 at the limit, then W = 7 with two passes) must apply
+       at once with ``RX_CFG_APPLIED`` alone. The receiver then locks on the
+       last set and decodes 12 frames at 1e-3 against the model, which gets
+       every commit from the dump and judges the sets itself
    * - ``irq_64``
      - ``irq`` with ``RX_CFG_APPLIED`` as well
    * - ``prbs_e2e_<m>_<t>``
@@ -464,19 +491,6 @@ at E = 64:
        word, and ``CNT_PRBS_ERR`` must equal its count after each phase
 
 They are listed in ``dv/tests/tests.txt`` with the other HD tests and run in
-   * - ``rx_cfg_early``
-     - receive sets outside the limit committed before sync at m = 512 with
-       ``RX_CFG_REJECTED`` and ``RX_CFG_APPLIED`` enabled: on an idle line
-       (one pass more at m = 256, one block more, W of 4 and 0, no pass at
-       m = 384), in hunt on a line of noise (W of 9, one block more, no pass
-       at m = 512) and in presync (one pass more at m = 512). Each must set
-       ``RX_CFG_REJECTED`` alone and ``o_irq``, leave ``RX_COMMIT``,
-       ``RX_COMMIT_PENDING`` and ``RX_CFG_WAIT`` at 0 and keep
-       ``RX_ACTIVE`` and ``RX_PASSES_ACTIVE``. The legal set after each group
-       (W = 6 and W = 5 at the limit, then W = 7 with two passes) must apply
-       at once with ``RX_CFG_APPLIED`` alone. The receiver then locks on the
-       last set and decodes 12 frames at 1e-3 against the model, which gets
-       every commit from the dump and judges the sets itself
 ``make test``. The known issues document says which have run.
 
 The directed cases are error patterns kept in ``gen_cases.py``. The DR-2

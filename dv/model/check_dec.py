@@ -199,6 +199,34 @@ def output_errors(got_words: np.ndarray, sent_path: Path) -> str:
     return text
 
 
+def unmarked_against_sent(got_words, got_users, got_cycles, sent_path: Path, seed) -> list:
+    """Every received word without tuser must be the sent word named by its index in bits 31:0,
+    whatever the model expects."""
+    if not sent_path.exists():
+        return [mismatch(seed, "-", "-", f"sent words in {sent_path}", "no file")]
+    sent = mm.read_client_file(sent_path)
+    weights = 1 << np.arange(32, dtype=np.int64)
+    first = int(sent[0, :32] @ weights)
+    unmarked, marked_wrong = 0, 0
+    problems = []
+    for n, word in enumerate(got_words):
+        index = int(word[:32] @ weights) - first
+        same = 0 <= index < len(sent) and np.array_equal(word, sent[index])
+        if got_users[n]:
+            marked_wrong += int(not same)
+            continue
+        unmarked += 1
+        if not same and not problems:
+            problems.append(mismatch(seed, "-", int(got_cycles[n]),
+                                     f"unmarked client word {n} equal to the sent word {index}",
+                                     f"{word_text(word, 0)}, not sent"))
+    print(f"sent words: {unmarked} unmarked words checked against {sent_path.name}, "
+          f"{marked_wrong} marked words differ from the sent ones")
+    if unmarked == 0:
+        problems.append(mismatch(seed, "-", "-", "unmarked words to check", "none"))
+    return problems
+
+
 def compare_counters(result, end: dict, seed, unpredicted=()) -> list:
     problems = []
     cycle = end.get("snapshot_cycle", "-")
@@ -233,6 +261,9 @@ def main(argv=None) -> int:
     ap.add_argument("--sent", type=Path,
                     help="client words given to the transmitter; the model output must be their "
                     "start (error-free or correctable line)")
+    ap.add_argument("--unmarked-sent", action="store_true",
+                    help="also compare every received word without tuser with the sent word of "
+                    "its index, from tx_words.hex in the case folder named in the dump")
     args = ap.parse_args(argv)
 
     for name in (LINE_FILE, CLIENT_FILE, END_FILE):
@@ -343,6 +374,12 @@ def main(argv=None) -> int:
     elif end.get("test") == "rx_loopback":
         problems.append(mismatch(seed, "-", "-", "LATENCY reads in the dump", "none"))
     problems += compare_counters(result, end, seed, args.unpredicted.split(","))
+    if args.unmarked_sent:
+        if "case_dir" not in end:
+            problems.append(mismatch(seed, "-", "-", "case_dir in the dump", "none"))
+        else:
+            problems += unmarked_against_sent(got_words, got_users, got_cycles,
+                                              Path(end["case_dir"]) / "tx_words.hex", seed)
 
     if args.sent is not None:
         sent = mm.read_client_file(args.sent)

@@ -432,6 +432,16 @@ def expect_decoder(case: Case, line: np.ndarray, sent: list, starts: list):
     return words, users, counters, notes
 
 
+def header_marks(line: np.ndarray, invalid: dict) -> dict:
+    """Frame position to the mark of the header rules, for every block the decoder model
+    outputs, with the line cycles of the idle words."""
+    cycles = np.arange(len(line), dtype=np.int64)
+    for word, idle in invalid.items():
+        cycles[word:] += idle
+    run = dm.run(line, cycles)
+    return {ob.block.frame.position: dm.header_marked(run, ob) for ob in run.outputs}
+
+
 def write_case(case: Case, folder: Path, command: str) -> list:
     line, invalid, sent, starts = build(case)
     res = expect(case, line, sent, starts)
@@ -442,8 +452,10 @@ def write_case(case: Case, folder: Path, command: str) -> list:
         gaps = []
     else:
         words, gaps = res.expected()
-        # a block with a header error is uncorrectable whatever its syndromes
-        users = np.array([int(f.header_error) for f in res.frames
+        # A block with a header error is uncorrectable whatever its syndromes, and so is the
+        # block before it when the two pair. The pairing comes from the decoder model.
+        marks = header_marks(line, invalid)
+        users = np.array([int(f.header_error or marks.get(f.position, False)) for f in res.frames
                           if f.status == "delivered" for _ in range(f.count)], np.uint8)
     folder.mkdir(parents=True, exist_ok=True)
     mm.write_line_file(folder / "rx_line.hex", line, comment=command, invalid_before=invalid)
@@ -485,7 +497,8 @@ def write_case(case: Case, folder: Path, command: str) -> list:
         exp.update(decoder_counters)
     elif not gaps:
         exp["cnt_rx_words"] = len(words)
-        exp["cnt_uncorr"] = sum(1 for f in res.frames if f.status == "delivered" and f.header_error)
+        exp["cnt_uncorr"] = sum(1 for f in res.frames if f.status == "delivered"
+                                and (f.header_error or marks.get(f.position, False)))
     lines += [f"expect_{k}={v}" for k, v in sorted(exp.items())]
     if case.lock_only:
         lines.append("note=no payload, so only the receive state and counters are checked")

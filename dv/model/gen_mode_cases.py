@@ -24,6 +24,10 @@ SPLIT_CYCLES = 400  # idle cycles inside the header of the first new-mode frame
 RISE_CASE_NAME = "rx_mode_t_rise"
 RISE_ALTERNATING = mm.RX_WINDOW_MAX + 3  # new frames without two adjacent decoded headers, odd
 NOISY_CASE_NAME = "rx_mode_lost_noisy"
+RESTART_CASE_NAME = "rx_mode_restart_hdr_err"
+RESTART_ROW = 100  # row of the last old block that the mismatched pair changes
+RESTART_GROUP = 2  # slot of the mismatched pair whose decodes change it
+RESTART_SPARE = 8  # error columns beyond the 21 that the row syndromes need
 NOISY_RATE = 1e-3  # block bit errors of the noisy lost-countdown case
 FLUSH_FRAMES = mm.RX_WINDOW_MAX + 2
 USER = 0x3200_0204
@@ -37,6 +41,7 @@ class Step:
     drain: int = 0
     next_mode: int | None = None
     lost: bool = False
+    restart: bool = False  # the far end restarts from reset before this frame
     note: str = ""
 
 
@@ -96,6 +101,8 @@ def build_line(steps: list, seed: int = 11, offset: int = 0, error_rate: float =
     n_words = 0
     position = offset
     for step in steps:
+        if step.restart:
+            tx.reset()
         words = mm.client_words(n_words, step.count, seed)
         n_words += step.count
         fr = tx.frame(step.mode, step.count, words, drain=step.drain, next_mode=step.next_mode,
@@ -158,13 +165,14 @@ def expect(steps: list, marks: dict, line: np.ndarray, sent: list, starts: list)
     if gaps:
         problems.append(f"gaps at words {gaps}")
 
-    # the decoder model must give the same words, none of them marked
+    # the decoder model must give the same words, marked only by the header rules
     run = dm.run(line, np.arange(len(line), dtype=np.int64))
-    got, users, _ = run.words()
-    if not np.array_equal(got, words) or users.any():
+    got, users, owners = run.words()
+    if not np.array_equal(got, words):
         problems.append("the HD decoder model outputs other words than the receive model")
-    # only the blocks whose header was a header error are uncorrectable
-    marked = sum(1 for ob in run.outputs if ob.block.frame.header_error)
+    if [bool(u) for u in users] != [dm.header_marked(run, ob) for ob, _ in owners]:
+        problems.append("the HD decoder model marks other words than the header rules")
+    marked = sum(1 for ob in run.outputs if dm.header_marked(run, ob))
     if run.counters["uncorr"] != marked or run.counters["hdr_err"] != res.counters["hdr_err"]:
         problems.append(f"decoder model counters {run.counters}")
     if problems:
@@ -412,6 +420,194 @@ def build_split(out_dir, command: str) -> list:
                               [f"offset={offset}"] + switch_keys(steps, starts, [first_t4], res))
 
 
+# FAR-END RESTART WITH A FAILED FIRST HEADER
+# The far end restarts from reset into t = 4 at m = 320 without a drain. The first new header
+# has four errors, so its block keeps the t = 2 chain and pairs with the last old block. The
+# block bits of that first new frame carry errors chosen so that the mismatched pair decodes to
+# exactly one flip in each of six components of one slot. The six flips fall into one row of the
+# last old block and form a codeword of its own row component, so every syndrome of both pairs
+# is zero afterwards. Without the mark of the paired header error the old block would leave
+# unmarked with six wrong bits. The new headers then decode only in every other frame, so the
+# switch comes after the old block has left.
+def restart_plan() -> tuple[list, int, int]:
+    t2, t4 = mm.mode_value(320, 2), mm.mode_value(320, 4)
+    cmax = mm.mode_info(t2).count_max
+    steps = [Step(t2), Step(t2)] + [Step(t2, c) for c in (cmax, 61, cmax, 70, cmax)]
+    steps[-1].note = "last t=2 frame, its block pairs with the first t=4 block"
+    first_t4 = len(steps)
+    for n in range(RISE_ALTERNATING):
+        lost = n % 2 == 0
+        steps.append(Step(t4, cmax, lost=lost, restart=n == 0, note=f"t=4 frame {n}"
+                          + (", far-end restart, chain_start" if n == 0 else "")
+                          + (", 4 header errors" if lost else ", decodes, header error")))
+    steps.append(Step(t4, 60, note="decodes, first of two adjacent t=4 headers"))
+    switch = len(steps)
+    steps.append(Step(t4, cmax, note="decodes, switch to t=4"))
+    steps += [Step(t4, c) for c in (70, cmax, 45)]
+    steps += [Step(t4) for _ in range(FLUSH_FRAMES)]
+    return steps, first_t4, switch
+
+
+def _gf2_solve_basis(rows: np.ndarray) -> tuple[list, np.ndarray]:
+    """Indices of len(rows[0]) independent rows of a GF(2) matrix and the inverse of that square
+    submatrix."""
+    n = rows.shape[1]
+    chosen, reduced, combos = [], [], []
+    for i, row in enumerate(rows):
+        vec, combo = row.copy(), np.zeros(n, np.uint8)
+        for basis, mix, pivot in reduced:
+            if vec[pivot]:
+                vec ^= basis
+                combo ^= mix
+        pivots = np.flatnonzero(vec)
+        if not pivots.size:
+            continue
+        combo[len(chosen)] ^= 1
+        chosen.append(i)
+        reduced.append((vec, combo, int(pivots[0])))
+        if len(chosen) == n:
+            break
+    if len(chosen) < n:
+        raise RuntimeError("error columns do not span the syndrome space")
+    square = rows[chosen].astype(np.int64)
+    # invert by elimination on [square | I]
+    work = np.concatenate([square, np.eye(n, dtype=np.int64)], axis=1) % 2
+    for col in range(n):
+        pivot = col + int(np.flatnonzero(work[col:, col])[0])
+        work[[col, pivot]] = work[[pivot, col]]
+        for r in range(n):
+            if r != col and work[r, col]:
+                work[r] ^= work[col]
+    return chosen, work[:, n:].astype(np.uint8)
+
+
+def syndrome_bits(m: int) -> np.ndarray:
+    """(2m, 21) GF(2) syndrome of a t = 2 component per position: S1 and S3 bits, then P."""
+    powers = dm.position_powers(m)
+    out = np.zeros((2 * m, 2 * dm.GF_M + 1), np.uint8)
+    for n in range(2):
+        out[:2 * m - 1, n * dm.GF_M:(n + 1) * dm.GF_M] = \
+            (powers[n][:, None] >> np.arange(dm.GF_M)) & 1
+    out[:, -1] = 1
+    return out
+
+
+def restart_columns(m: int, row: int, group: int, seed: int) -> list:
+    """Six columns of one slot whose bits in a row form a codeword of the row component."""
+    rng = np.random.default_rng([seed, row, group])
+    span = np.arange(group * 64, min(group + 1, m // 64) * 64)
+    for _ in range(20000):
+        picked = sorted(rng.choice(span, 4, replace=False).tolist())
+        comp = np.zeros((1, 2 * m), np.uint8)
+        comp[0, [m + c for c in picked]] = 1
+        res = dm.decode(dm.syndromes(comp), m, 2)
+        if not res.ok[0] or len(res.positions[0]) != 2:
+            continue
+        more = [s - m for s in res.positions[0]]
+        if all(span[0] <= c <= span[-1] and c not in picked for c in more):
+            return sorted(picked + more)
+    raise RuntimeError(f"{RESTART_CASE_NAME}: no weight-6 row codeword in slot {group}")
+
+
+def restart_errors(old_block: np.ndarray, row: int, columns: list, seed: int) -> np.ndarray:
+    """Errors in the first new block so that, read against the last old block in the t = 2
+    layout, component j has zero syndrome, or one error at bit (row, j) of the old block for j in
+    columns. Every error column of the new block fails to decode in the next pair, so none of its
+    decodes flips a bit of the new block back."""
+    m = old_block.shape[0]
+    bits = syndrome_bits(m)
+    high, low = bits[:m], bits[m:]
+    target = (old_block.T.astype(np.int64) @ high) % 2
+    target[columns] ^= high[row]
+    rng = np.random.default_rng([seed, m])
+    for _ in range(200):
+        used = np.sort(rng.choice(m, 2 * dm.GF_M + 1 + RESTART_SPARE, replace=False))
+        try:
+            chosen, inverse = _gf2_solve_basis(low[used])
+        except RuntimeError:
+            continue
+        right = np.zeros((2 * dm.GF_M + 1, len(used)), np.int64)
+        right[:, chosen] = inverse
+        free = [i for i in range(len(used)) if i not in chosen]
+        null = np.zeros((len(free), len(used)), np.int64)
+        for n, i in enumerate(free):
+            null[n, i] = 1
+            null[n, chosen] = (low[used[i]].astype(np.int64) @ inverse) % 2
+        for _ in range(50):
+            mix = rng.integers(0, 2, (m, len(free)))
+            part = (target @ right + mix @ null) % 2
+            comp = np.zeros((len(used), 2 * m), np.uint8)
+            comp[:, :m] = part.T
+            synd = dm.syndromes(comp)
+            busy = dm.syndrome_nonzero(synd, 2)
+            if dm.decode(synd[busy], m, 2).ok.any():
+                continue
+            errors = np.zeros((m, m), np.uint8)
+            errors[:, used] = part
+            return errors
+    raise RuntimeError(f"{RESTART_CASE_NAME}: no error pattern found")
+
+
+def restart_line(seed: int = 11):
+    """Line of the restart case, with (steps, first_t4, switch, sent, starts, changed bits)."""
+    steps, first_t4, switch = restart_plan()
+    line, sent, starts, flips = build_line(steps, seed=seed)
+    m = mm.mode_info(steps[0].mode).m
+    flat = line.reshape(-1)
+    old_at = starts[first_t4 - 1] + mm.HDR_W
+    new_at = starts[first_t4] + mm.HDR_W
+    old_block = flat[old_at:old_at + m * m].reshape(m, m)
+    columns = restart_columns(m, RESTART_ROW, RESTART_GROUP, seed)
+    errors = restart_errors(old_block, RESTART_ROW, columns, seed)
+    flat[new_at:new_at + m * m] ^= errors.reshape(-1)
+    changed = [(RESTART_ROW, c) for c in columns]
+    return line, steps, first_t4, switch, sent, starts, changed, int(errors.sum())
+
+
+def build_restart(out_dir, command: str) -> list:
+    line, steps, first_t4, switch, sent, starts, changed, error_count = restart_line()
+    res = mm.receive(line.reshape(-1))
+    index = {p: i for i, p in enumerate(starts)}
+    switches = [(e[0], index.get(e[1])) for e in res.events
+                if e[0] in ("mode_one_drain", "mode_adjacent")]
+    if switches != [("mode_adjacent", switch)]:
+        raise RuntimeError(f"{RESTART_CASE_NAME}: mode switches {switches}")
+    run = dm.run(line, np.arange(len(line), dtype=np.int64))
+    words, users, owners = run.words()
+    old = next((ob for ob in run.outputs if ob.block.frame.position == starts[first_t4 - 1]), None)
+    if old is None or not old.block.uncorrectable or old.block.frame.header_error:
+        raise RuntimeError(f"{RESTART_CASE_NAME}: the last t=2 block is not output marked")
+    wrong = [(r, c) for r, c in changed if old.block.flips[r, c]]
+    if wrong != changed or int(old.block.flips.sum()) != len(changed):
+        raise RuntimeError(f"{RESTART_CASE_NAME}: the last t=2 block leaves with flips at "
+                           f"{np.argwhere(old.block.flips).tolist()}, expected {changed}")
+    for ob, n in owners:
+        if not ob.block.uncorrectable and not np.array_equal(
+                ob.words[n], sent[starts.index(ob.block.frame.position)][n]):
+            raise RuntimeError(f"{RESTART_CASE_NAME}: an unmarked word differs from the sent one")
+    after = [i for i, s in enumerate(steps) if s.count and i >= switch]
+    if not np.array_equal(words[-sum(steps[i].count for i in after):],
+                          np.concatenate([sent[i] for i in after])) or users[-1]:
+        raise RuntimeError(f"{RESTART_CASE_NAME}: the t=4 words after the switch are not "
+                           "delivered")
+    notes = [f"frame {first_t4} is the first after a far-end restart into t=4, and its header "
+             "fails, so its block pairs with the block of frame "
+             f"{first_t4 - 1} in the t=2 layout",
+             f"{error_count} block bits of frame {first_t4} are inverted so that the decodes of "
+             f"that pair flip bits {' '.join(f'{r}:{c}' for r, c in changed)} of the block of "
+             f"frame {first_t4 - 1}, a codeword of its row component, and leave every syndrome "
+             "of both pairs zero",
+             f"the block of frame {first_t4 - 1} is output with these six wrong bits and must be "
+             "marked, because the frame after it had a header error and pairs with it",
+             "the expected words come from the HD decoder model"]
+    folder = Path(out_dir) / RESTART_CASE_NAME
+    files = write_decoder_case(folder, RESTART_CASE_NAME, steps, line, {}, run, notes, command,
+                               ["offset=0"] + switch_keys(steps, starts, [switch], res))
+    # the sent words, against which check_dec --unmarked-sent compares every unmarked word
+    mm.write_client_file(folder / "tx_words.hex", np.concatenate(sent), comment=command)
+    return files + [(folder / "tx_words.hex", (folder / "tx_words.hex").stat().st_size)]
+
+
 # CASE FILES
 def build(out_dir, command: str | None = None) -> list:
     """Write the case folders under out_dir and return (path, size) of each file."""
@@ -424,8 +620,7 @@ def build(out_dir, command: str | None = None) -> list:
 
     folder.mkdir(parents=True, exist_ok=True)
     mm.write_line_file(folder / "rx_line.hex", line, comment=command)
-    mm.write_client_file(folder / "rx_expect.hex", words, np.zeros(len(words), np.uint8),
-                         comment=command)
+    mm.write_client_file(folder / "rx_expect.hex", words, run.words()[1], comment=command)
 
     first = steps[0].mode
     last = steps[-1].mode
@@ -478,7 +673,7 @@ def build(out_dir, command: str | None = None) -> list:
     return [(folder / name, (folder / name).stat().st_size)
             for name in ("rx_line.hex", "rx_expect.hex", "case.txt")] + build_gap(out_dir, command) \
         + build_rise(out_dir, command) + build_split(out_dir, command) \
-        + build_noisy(out_dir, command)
+        + build_noisy(out_dir, command) + build_restart(out_dir, command)
 
 
 def main(argv=None) -> int:

@@ -498,7 +498,25 @@ class WindowRun:
                 continue
             if self.pair_exists(q) and syndrome_nonzero(self.pair_syndromes(q), self.t).any():
                 flag = True
-        self.blocks[b].uncorrectable = flag or self.blocks[b].frame.header_error
+        self.blocks[b].uncorrectable = (flag or self.blocks[b].frame.header_error
+                                        or marked_by_next(self.blocks, b))
+
+
+def header_marked(run: DecoderRun, ob: OutputBlock) -> bool:
+    """An output block is marked by the header rules alone, whatever its syndromes."""
+    blocks = run.windows[ob.window].blocks
+    return ob.block.frame.header_error or marked_by_next(blocks, ob.index)
+
+
+def marked_by_next(blocks: list, b: int) -> bool:
+    """Block b pairs with a successor whose header was a header error.
+
+    Such a successor may be the first block of another chain read in the old layout, so the
+    decodes of the pair can flip bits of block b. A successor with chain_start, or one that does
+    not pair, never marks block b.
+    """
+    return (b + 1 < len(blocks) and blocks[b + 1].pred == "prev"
+            and blocks[b + 1].frame.header_error)
 
 
 # RECEIVE SETS

@@ -472,6 +472,30 @@ def test_check_dec_on_its_own_dump(tmp_path, capsys):
     assert "missing" in capsys.readouterr().out
 
 
+def test_check_dec_unmarked_words_against_the_sent_ones(tmp_path, capsys, monkeypatch):
+    import gen_mode_cases as gm
+    gm.build_restart(tmp_path / "cases", "selftest")
+    folder = tmp_path / "cases" / gm.RESTART_CASE_NAME
+    line, _ = mm.read_line_file(folder / "rx_line.hex")
+    # a gap in the line, because the dump spreads the first words of the blocks
+    cycles = np.arange(len(line), dtype=np.int64)
+    cycles[5:] += 9
+    result = dm.run(line, cycles)
+    write_dump(tmp_path / "dump", result, line, cycles)
+    with open(tmp_path / "dump" / check_dec.END_FILE, "a") as fh:
+        fh.write(f"case_dir={folder}\n")
+    assert check_dec.main([str(tmp_path / "dump"), "--unmarked-sent"]) == 0
+    out = capsys.readouterr().out
+    assert "CHECK PASSED" in out and "marked words differ from the sent ones" in out
+
+    # the output of the rule before the mark has a wrong unmarked word
+    monkeypatch.setattr(dm, "marked_by_next", lambda blocks, b: False)
+    words, users, _ = dm.run(line, cycles).words()
+    problems = check_dec.unmarked_against_sent(words, users, np.arange(len(words)),
+                                               folder / "tx_words.hex", 5)
+    assert problems and "not sent" in problems[0]
+
+
 def test_check_dec_latency_reads(tmp_path, capsys):
     mode = mm.mode_value(256, 3)
     frames, _ = transmit(mode, payload_counts(mode, 24, 12))
@@ -666,30 +690,6 @@ def test_receive_commits_apply_at_the_frame_and_the_empty_window():
     assert max(cycle - second.periods[n] for cycle, n, *_ in result.logs[1].slots) < 3 * 16
 
 
-# HEADER ERRORS AND HEADER DECISIONS
-def test_a_header_error_marks_its_block():
-    mode = mm.mode_value(320, 3)
-    frames, sent = transmit(mode, [0, 0] + [40] * 12 + [0] * 10)
-    bits, starts = line_bits(frames)
-    target = 6
-    bits[starts[target] + np.array([70, 80, 90, 100])] ^= 1
-    result = receive(bits)
-    assert result.counters["hdr_err"] == 1 and result.counters["uncorr"] == 1
-    words, users, owners = result.words()
-    assert np.array_equal(words, sent_words(sent, result))
-    for n, (ob, _) in enumerate(owners):
-        assert users[n] == (ob.block.fields.mfi == target)
-        assert ob.block.uncorrectable == ob.block.frame.header_error
-
-
-def test_a_split_header_holds_the_output_and_the_old_window():
-    old, new = mm.mode_value(256, 2), mm.mode_value(256, 4)
-    counts = [0, 0, 30, 49, 49, 20, 10] + [0] * 12
-    frames, sent = transmit(old, counts, drains=(6, new))
-    first_new = 7 + mm.DRAIN_FRAMES
-    offset = (mm.HD_LINE_W - 64 - sum(len(f.bits) for f in frames[:first_new])) % mm.HD_LINE_W
-    bits, starts = line_bits(frames, offset=offset)
-    header_word = (starts[first_new] + mm.HDR_W - 1) // mm.HD_LINE_W
 def test_rejected_receive_sets_change_nothing():
     mode = mm.mode_value(512, 4)
     frames, _ = transmit(mode, [0, 0] + [100] * 6 + [0] * 10)
@@ -715,6 +715,76 @@ def test_rejected_receive_sets_change_nothing():
     assert result.windows[0].cfg == base and not result.windows[0].changes
 
 
+# HEADER ERRORS AND HEADER DECISIONS
+def test_a_header_error_marks_its_block():
+    mode = mm.mode_value(320, 3)
+    frames, sent = transmit(mode, [0, 0] + [40] * 12 + [0] * 10)
+    bits, starts = line_bits(frames)
+    target = 6
+    bits[starts[target] + np.array([70, 80, 90, 100])] ^= 1
+    result = receive(bits)
+    # the frame keeps the chain and pairs with its predecessor, which is marked too
+    assert result.counters["hdr_err"] == 1 and result.counters["uncorr"] == 2
+    words, users, owners = result.words()
+    assert np.array_equal(words, sent_words(sent, result))
+    for n, (ob, _) in enumerate(owners):
+        assert users[n] == (ob.block.fields.mfi in (target - 1, target))
+        assert ob.block.uncorrectable == (ob.block.fields.mfi in (target - 1, target))
+
+
+def test_far_end_restart_marks_the_block_before_the_failed_header(monkeypatch):
+    import gen_mode_cases as gm
+    line, steps, first, switch, sent, starts, changed, _ = gm.restart_line()
+    cycles = np.arange(len(line), dtype=np.int64)
+
+    def last_old(result):
+        return next(ob for ob in result.outputs if ob.block.frame.position == starts[first - 1])
+
+    def wrong_words(ob):
+        return sum(not np.array_equal(ob.words[n], sent[first - 1][n]) for n in range(ob.count))
+
+    result = dm.run(line, cycles)
+    ob = last_old(result)
+    window = result.windows[0]
+    assert window.blocks[ob.index + 1].frame.header_error
+    assert window.blocks[ob.index + 1].pred == "prev"
+    assert [tuple(rc) for rc in np.argwhere(ob.block.flips)] == changed
+    assert wrong_words(ob) > 0 and ob.block.uncorrectable
+    assert not ob.block.frame.header_error
+    # every syndrome of its own pair and of the pair with the new block is zero at its check
+    assert not result.counters["decode_drop"]
+
+    # without the mark the wrong block leaves unmarked
+    monkeypatch.setattr(dm, "marked_by_next", lambda blocks, b: False)
+    before = dm.run(line, cycles)
+    ob = last_old(before)
+    assert wrong_words(ob) > 0 and not ob.block.uncorrectable
+    assert before.counters["uncorr"] == result.counters["uncorr"] - 1
+
+
+def test_a_header_error_marks_the_window_opener_and_nothing_before_it():
+    old, new = mm.mode_value(256, 2), mm.mode_value(256, 4)
+    frames, sent = transmit(old, [0, 0, 30, 49, 49, 20, 10] + [0] * 12, drains=(6, new))
+    bits, starts = line_bits(frames)
+    first_new = 7 + mm.DRAIN_FRAMES
+    # the first new frame keeps its header, the second loses it
+    bits[starts[first_new + 1] + np.array([70, 80, 90, 100])] ^= 1
+    result = receive(bits)
+    window = result.windows[1]
+    assert window.blocks[0].pred == "zero" and window.blocks[1].frame.header_error
+    marked = [ob.block.fields.mfi for ob in result.outputs if ob.block.uncorrectable]
+    assert marked == [first_new, first_new + 1]
+    assert result.counters["uncorr"] == 2 and result.counters["hdr_err"] == 1
+
+
+def test_a_split_header_holds_the_output_and_the_old_window():
+    old, new = mm.mode_value(256, 2), mm.mode_value(256, 4)
+    counts = [0, 0, 30, 49, 49, 20, 10] + [0] * 12
+    frames, sent = transmit(old, counts, drains=(6, new))
+    first_new = 7 + mm.DRAIN_FRAMES
+    offset = (mm.HD_LINE_W - 64 - sum(len(f.bits) for f in frames[:first_new])) % mm.HD_LINE_W
+    bits, starts = line_bits(frames, offset=offset)
+    header_word = (starts[first_new] + mm.HDR_W - 1) // mm.HD_LINE_W
     assert header_word == starts[first_new] // mm.HD_LINE_W + 1
     gap = 300
     result = receive(bits, gaps={header_word: gap})

@@ -100,6 +100,10 @@ module msn_tb_rx_dump
     if (end_fd != 0) $fdisplay(end_fd, "%s=%0d", name.tolower(), value);
   endtask
 
+  task automatic record_text(string name, string value);
+    if (end_fd != 0) $fdisplay(end_fd, "%s=%s", name.tolower(), value);
+  endtask
+
   task automatic close();
     if (!enabled) return;
     $fdisplay(end_fd, "releases=%0d", releases);

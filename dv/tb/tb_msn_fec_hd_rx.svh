@@ -794,6 +794,7 @@ task automatic test_rx_case(string name);
   bit                     watch;
   path = {cases_dir, "/", name};
   read_case_keys({path, "/case.txt"}, keys);
+  rx_dump.record_text("case_dir", path);
   if (keys.exists("rx_cfg") && keys["rx_cfg"].substr(0, 11) != "reset values")
     $fatal(1, "case %s: receive configuration %s is not supported", name, keys["rx_cfg"]);
   sink.load_expected({path, "/rx_expect.hex"});
