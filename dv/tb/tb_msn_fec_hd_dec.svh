@@ -171,6 +171,8 @@ endtask
 localparam real EARLY_NOISE_RATE = 0.5;  // line error rate that keeps the aligner in hunt
 localparam int EARLY_NOISE_CYCLES = 400;
 
+int early_commits = 0;  // commits logged in the receive dump by rx_commit_logged
+
 task automatic early_state(string what, logic [1:0] state);
   logic [31:0] status;
   reg_read(REG_STATUS, status);
@@ -218,6 +220,7 @@ task automatic early_reject(string what, logic [31:0] cfg, logic [31:0] passes,
                             logic [31:0] kept_cfg, logic [31:0] kept_passes);
   if (limit_set_fits(cfg, passes)) $fatal(1, "%s: the set to reject is legal", what);
   rx_commit_logged(cfg, passes);
+  early_commits++;
   wait_cycles(2);
   early_irq(what, 1'b1);
   early_active(what, kept_cfg, kept_passes);
@@ -228,6 +231,7 @@ endtask
 task automatic early_accept(string what, logic [31:0] cfg, logic [31:0] passes);
   if (!limit_set_fits(cfg, passes)) $fatal(1, "%s: the set to apply is not legal", what);
   rx_commit_logged(cfg, passes);
+  early_commits++;
   wait_cycles(2);
   early_irq(what, 1'b0);
   early_active(what, cfg, passes);
@@ -329,7 +333,7 @@ task automatic test_rx_cfg_early(real error_rate);
   wait_rx_sync(test_mode, frames_to_cycles(3.0, test_mode) + 2000);
   early_active("sync", cfg_lock, passes_lock);
   reg_expect(REG_IRQ_STATUS, 32'h0, 32'h1 << IRQ_RX_CFG_APPLIED | 32'h1 << IRQ_RX_CFG_REJECTED);
-  rx_dump.record("rx_commits", 64'(rx_commit_count));
+  rx_dump.record("rx_commits", 64'(early_commits));
   sink.check     = rx_dump.model_only ? SINK_NONE : SINK_LOOPBACK;
   client.mode    = SOURCE_RATE;
   rx_first_index = client.offered;
@@ -343,6 +347,6 @@ task automatic test_rx_cfg_early(real error_rate);
   $display("rx_cfg_early %s: %0d words delivered, %0d line errors", mode_name(test_mode),
            sink.received, receiver.errors_injected);
   result("rx_words", $sformatf("%0d", sink.received));
-  result("rx_commits", $sformatf("%0d", rx_commit_count));
+  result("rx_commits", $sformatf("%0d", early_commits));
   finish_tx();
 endtask
