@@ -224,8 +224,7 @@ task automatic early_reject(string what, logic [31:0] cfg, logic [31:0] passes,
   wait_cycles(2);
   early_irq(what, 1'b1);
   early_active(what, kept_cfg, kept_passes);
-  $display("rx_cfg_early: %s rejected (RX_CFG 0x%08h, RX_PASSES 0x%05h)", what, cfg,
-           passes[19:0]);
+  $display("rx_cfg_early: %s rejected (RX_CFG 0x%08h, RX_PASSES 0x%05h)", what, cfg, passes[19:0]);
 endtask
 
 task automatic early_accept(string what, logic [31:0] cfg, logic [31:0] passes);
@@ -262,6 +261,7 @@ task automatic test_rx_cfg_early(real error_rate);
   logic   [31:0] passes_lock;
   logic   [31:0] limit_7;
   logic   [31:0] limit_5;
+  logic   [31:0] step;
   logic   [31:0] status;
   longint        deadline;
   int            frames;
@@ -288,14 +288,14 @@ task automatic test_rx_cfg_early(real error_rate);
   // idle line
   if (i_rx_line_valid || receiver.words_sent != 0) $fatal(1, "receive line not idle");
   early_state("idle line", ALIGN_HUNT);
-  early_reject("idle line, one more pass at m = 256", RX_CFG_RESET,
-               early_passes(RX_PASSES_RESET, M_256, int'(limit_7[3:0]) + 1), RX_CFG_RESET,
+  step = early_passes(RX_PASSES_RESET, M_256, int'(limit_7[3:0]) + 1);
+  early_reject("idle line, one more pass at m = 256", RX_CFG_RESET, step, RX_CFG_RESET,
                RX_PASSES_RESET);
   early_reject("idle line, one more block", early_cfg(8), limit_7, RX_CFG_RESET, RX_PASSES_RESET);
   early_reject("idle line, W = 4", early_cfg(4), ONE_PASS, RX_CFG_RESET, RX_PASSES_RESET);
   early_reject("idle line, W = 0", early_cfg(0), ONE_PASS, RX_CFG_RESET, RX_PASSES_RESET);
-  early_reject("idle line, no pass at m = 384", RX_CFG_RESET,
-               early_passes(RX_PASSES_RESET, M_384, 0), RX_CFG_RESET, RX_PASSES_RESET);
+  step = early_passes(RX_PASSES_RESET, M_384, 0);
+  early_reject("idle line, no pass at m = 384", RX_CFG_RESET, step, RX_CFG_RESET, RX_PASSES_RESET);
   early_accept("idle line, W = 6 at the limit", cfg_idle, passes_idle);
   if (receiver.words_sent != 0) $fatal(1, "receive line not idle");
 
@@ -306,15 +306,14 @@ task automatic test_rx_cfg_early(real error_rate);
   early_state("hunt", ALIGN_HUNT);
   early_reject("hunt, W = 9", early_cfg(9), ONE_PASS, cfg_idle, passes_idle);
   early_reject("hunt, one more block", early_cfg(7), passes_idle, cfg_idle, passes_idle);
-  early_reject("hunt, no pass at m = 512", cfg_idle, early_passes(passes_idle, M_512, 0), cfg_idle,
-               passes_idle);
+  step = early_passes(passes_idle, M_512, 0);
+  early_reject("hunt, no pass at m = 512", cfg_idle, step, cfg_idle, passes_idle);
   early_accept("hunt, W = 5 at the limit", cfg_hunt, passes_hunt);
   wait_cycles(EARLY_NOISE_CYCLES);
   early_state("hunt after the commits", ALIGN_HUNT);
 
-  // presync, with the shadow of the set to reject written in hunt
-  reg_write(REG_RX_CFG, cfg_hunt);
-  reg_write(REG_RX_PASSES, early_passes(passes_hunt, M_512, int'(passes_hunt[19:16]) + 1));
+  // presync, which lasts about one frame at m = 512
+  step = early_passes(passes_hunt, M_512, int'(passes_hunt[19:16]) + 1);
   receiver.error_rate = error_rate;
   deadline = now() + frames_to_cycles(3.0, test_mode);
   do begin
@@ -322,9 +321,7 @@ task automatic test_rx_cfg_early(real error_rate);
     reg_read(REG_STATUS, status);
     if (status[STATUS_RX_STATE_LSB+:2] == ALIGN_SYNC) $fatal(1, "sync read before presync");
   end while (status[STATUS_RX_STATE_LSB+:2] != ALIGN_PRESYNC);
-  early_reject("presync, one more pass at m = 512", cfg_hunt,
-               early_passes(passes_hunt, M_512, int'(passes_hunt[19:16]) + 1), cfg_hunt,
-               passes_hunt);
+  early_reject("presync, one more pass at m = 512", cfg_hunt, step, cfg_hunt, passes_hunt);
   early_state("presync after the rejection", ALIGN_PRESYNC);
   early_accept("presync, W = 7 with two passes", cfg_lock, passes_lock);
   early_state("presync after the legal set", ALIGN_PRESYNC);
