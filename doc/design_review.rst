@@ -305,6 +305,29 @@ outside CI.
        ``tb_msn_hd_syndrome_store`` (restart crossings dropped in every cycle
        of the span, stored syndromes against the testbench's recomputation)
        and every top-level decoder test.
+   * - R4-5
+     - A far-end restart into another t at one m, whose first frame has a
+       header error (four header bit errors, or a decoded header of the new
+       mode). The frame keeps the predicted chain, so the first new block
+       pairs with the last old block, whose header is good. Decodes of that
+       wrong pair can leave the old block as a wrong codeword with zero
+       syndromes, and when the switch comes after it has left the window
+       (more header errors among the next new frames) it leaves unmarked.
+       A restart in the same mode has the same fault.
+     - serious (data corruption)
+     - A block is also uncorrectable when the next block pairs with it and
+       had a header error. The flag is known before the pair is first
+       decoded, so the mark needs no state beyond the block records and no
+       timing. The scheduler takes it from the header error flag of the next
+       block with the check of block 0, and ``a_mark_after_hdr_err`` checks
+       it at every output start. Waiting for the next decoded header to show
+       the restart would have kept most of these marks off, but needs
+       another flag from the deframer and still has to mark when that
+       header is late.
+     - ``tb_msn_hd_scheduler`` (one frame in eight with a header error, the
+       mark of the block before it checked at every output start). Top
+       level: ``rx_mode_restart_hdr_err`` (directed, against the decoder
+       model).
    * - R5-1
      - A row decode of pair k and a column decode of pair k+1 both find the
        error at bit b within L_D cycles of each other. The first commits b,

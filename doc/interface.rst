@@ -946,9 +946,15 @@ The frames from the end of the countdown up to that frame count as header
 errors and carry the predicted mode, index and chain, so a new-mode block that
 has left the window before the switch is output as a block of the old mode. It
 is marked uncorrectable, as every block with a header error is (HD decoder,
-Output, latency and loss).
+Output, latency and loss). The block output before the first of them is marked
+as well, because it pairs with a block of the new mode.
+
 The second rule also recovers from a far-end restart into another t at the
-same m.
+same m. The first frame after the restart carries ``chain_start``. When its
+header decodes, it is a header error (its mode is not the receive mode), and
+so is a first header that does not decode. In both cases the frame keeps the
+predicted chain and pairs with the last frame before the restart, whose block
+is then marked uncorrectable if it is output before the switch.
 
 Receive alignment
 -----------------
@@ -1072,6 +1078,12 @@ loss between them. A block with ``chain_start`` forms a pair with an all-zero
 predecessor: the column half of its row components is known to be zero, and a
 decode that places an error there fails. Components of pairs that do not exist
 are never decoded.
+
+A block with a header error carries the predicted mode, index and chain, so it
+forms a pair with its predecessor like any other block. When the frame is in
+fact the first of a new chain, such as after a far-end restart, that pair is
+wrong, and its decodes can flip bits of the older block. The older block is
+therefore marked uncorrectable at its output (Output, latency and loss).
 
 The window store keeps W + 1 block slots in three planes, and its bank layout
 and memory budget are given in the HD window store note (Memory budget).
@@ -1336,7 +1348,22 @@ is not checked. A block whose own header was a header error (counted in
 is only predicted, and after a t change at one m that the receiver has not
 taken yet, a block of the new t read in the old layout can show zero
 syndromes, because a codeword of a larger t is also a codeword of a smaller
-one. An uncorrectable block counts once in ``CNT_UNCORR`` and its client
+one.
+
+Block b is also uncorrectable when block b+1 forms a pair with it and had a
+header error. A block b+1 with ``chain_start`` pairs with the all-zero block
+and does not mark block b, and neither does a block b+1 that does not pair
+(after a loss, at a receive mode change, or when block b+1 was never
+received). The mark depends only on the header outcomes and pairing of frames b
+and b+1, never on a cycle. The header decision of frame b+1 comes in cycle
+h(b+1) + D_H, before block b+1 enters the window and so before any decode of
+the pair (b, b+1), and the mark is taken with the syndrome check in cycle
+P(b+W-1) + L_D. The block is marked whatever its syndromes. The mark changes
+no output bit and no ``bip8`` comparison. A header error in a frame that
+pairs with its predecessor therefore marks two blocks, its own and the one
+before it.
+
+An uncorrectable block counts once in ``CNT_UNCORR`` and its client
 words carry ``o_rx_tuser``. A block that leaves the window without output
 (after a mode change) is neither counted nor checked.
 
