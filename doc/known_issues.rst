@@ -207,14 +207,13 @@ Weaknesses
   path from ``i_flush`` with a 30% port budget through a conflict record. The
   top level has to check that budget.
 * Every block whose own header was a header error is output as
-  uncorrectable, so a block that decoded correctly is also marked when its
-  header alone failed (about 4 blocks in 10,000 at a BER of 5e-3). This is
-  what keeps a new-mode block read in the old layout after a t rise from
-  leaving unmarked.
-* After a far-end restart into another t whose first header fails to decode,
-  the new block still pairs with the last old block, whose header is good and
-  which is not marked. Its decodes could flip bits of that old block. We
-  judge a clean wrong result very unlikely, but it is not proved.
+  uncorrectable, and so is the block before it when the two form a pair. A
+  block that decoded correctly is therefore marked when its own header or the
+  next one alone failed (about 4 headers in 10,000 fail at a BER of 5e-3, so
+  about 8 blocks in 10,000 are marked). This is what keeps a new-mode block
+  read in the old layout after a t rise, and the last old block after a
+  far-end restart whose first frame has a header error, from leaving
+  unmarked.
 * The window holds the output of a period's block 0 until the header of the
   frame that opened the period is decided (13 cycles after the line word
   holding header bit 127). On a line with a long gap inside a header this

@@ -32,6 +32,9 @@ module msn_hd_sched_blocks
     // OUTPUT
     input logic      i_out_start,
     input win_slot_t i_out_slot,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic      i_out_uncorrectable, // for the mark assertion only
+    // verilator lint_on UNUSEDSIGNAL
 
     // INGEST
     output logic      o_ingest_valid,
@@ -63,6 +66,7 @@ module msn_hd_sched_blocks
     output win_slot_t                   o_block0_slot,
     output timer_t                      o_block0_due,
     output logic                        o_block0_hdr_err,
+    output logic                        o_block0_next_err,
     output logic       [ LATENCY_W-1:0] o_block0_stamp,
     output logic                        o_check_own_valid,
     output pair_id_t                    o_check_own_entry,
@@ -367,6 +371,10 @@ module msn_hd_sched_blocks
     o_check_next_valid = pair_exists(third.valid, meta_r[third.slot].pair_exists,
                                      meta_r[third.slot].zero_column, second.valid);
     o_check_next_entry = meta_r[third.slot].entry;
+    // A next block with a header error may be the first of a new chain, so the decodes of its
+    // pair may have left a wrong codeword in this block.
+    o_block0_next_err = second.valid && third.valid && meta_r[third.slot].pair_exists
+        && !meta_r[third.slot].zero_column && meta_r[third.slot].hdr_err;
   end
 
   // DISCARDS
@@ -461,6 +469,21 @@ module msn_hd_sched_blocks
   a_cfg_idle_stays_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_idle |=> empty)
   else $error("block entered the window in the cycle after an idle one");
+
+  // A block that pairs with its predecessor was taken right after it, so it sits in the next slot.
+  win_slot_t out_next_slot;
+  logic      out_next_err;
+
+  always_comb begin
+    out_next_slot = win_slot_next(i_out_slot);
+    out_next_err = live_r[out_next_slot] && meta_r[out_next_slot].pair_exists
+        && !meta_r[out_next_slot].zero_column && meta_r[out_next_slot].hdr_err;
+  end
+
+  a_mark_after_hdr_err :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+                   i_out_start && out_next_err |-> i_out_uncorrectable)
+  else $error("block of slot %0d output unmarked before a block with a header error", i_out_slot);
 
   a_discard_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)

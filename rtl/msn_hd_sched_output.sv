@@ -24,6 +24,7 @@ module msn_hd_sched_output
     input win_slot_t                 i_block0_slot,
     input timer_t                    i_block0_due,
     input logic                      i_block0_hdr_err,
+    input logic                      i_block0_next_err,
     input logic      [LATENCY_W-1:0] i_block0_stamp,
     input logic                      i_check_own_valid,
     input pair_id_t                  i_check_own_entry,
@@ -106,8 +107,9 @@ module msn_hd_sched_output
             timer_t'(OUT_PHASE_MIN)) - 1'b1;
         slot_r <= i_block0_slot;
         hdr_err_r <= i_block0_hdr_err;
-        // A header error leaves the mode of the block unconfirmed.
-        uncorrectable_r <= i_block0_hdr_err;
+        // A header error leaves the mode of the block unconfirmed, and one in the next block
+        // leaves their pair unconfirmed.
+        uncorrectable_r <= i_block0_hdr_err || i_block0_next_err;
         own_valid_r <= i_check_own_valid;
         own_entry_r <= i_check_own_entry;
         next_valid_r <= i_check_next_valid;

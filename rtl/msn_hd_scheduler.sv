@@ -121,6 +121,7 @@ module msn_hd_scheduler
   win_slot_t                   block0_slot;
   timer_t                      block0_due;
   logic                        block0_hdr_err;
+  logic                        block0_next_err;
   logic       [ LATENCY_W-1:0] block0_stamp;
   logic                        check_own_valid;
   pair_id_t                    check_own_entry;
@@ -146,6 +147,7 @@ module msn_hd_scheduler
       .o_complete         (complete),
       .i_out_start        (out_start),
       .i_out_slot         (out_slot),
+      .i_out_uncorrectable(o_out_uncorrectable),
       .o_ingest_valid     (o_ingest_valid),
       .o_ingest_slot      (o_ingest_slot),
       .o_ingest_entry     (o_ingest_entry),
@@ -169,6 +171,7 @@ module msn_hd_scheduler
       .o_block0_slot      (block0_slot),
       .o_block0_due       (block0_due),
       .o_block0_hdr_err   (block0_hdr_err),
+      .o_block0_next_err  (block0_next_err),
       .o_block0_stamp     (block0_stamp),
       .o_check_own_valid  (check_own_valid),
       .o_check_own_entry  (check_own_entry),
@@ -232,6 +235,7 @@ module msn_hd_scheduler
       .i_block0_slot      (block0_slot),
       .i_block0_due       (block0_due),
       .i_block0_hdr_err   (block0_hdr_err),
+      .i_block0_next_err  (block0_next_err),
       .i_block0_stamp     (block0_stamp),
       .i_check_own_valid  (check_own_valid),
       .i_check_own_entry  (check_own_entry),

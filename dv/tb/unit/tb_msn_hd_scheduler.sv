@@ -253,6 +253,7 @@ module tb_msn_hd_scheduler;
   int n_checks;
   int n_outs;
   int n_uncorr;
+  int n_mark_next;
   int n_discards;
   int n_flywheel;
   int n_dropped;
@@ -964,8 +965,13 @@ module tb_msn_hd_scheduler;
             out_start,
             out_slot
         );
-      // A header error marks the block whatever its syndromes.
+      // A header error marks the block whatever its syndromes, and so does one in the next
+      // block when that block pairs with this one.
       if (fr[b].hdr_err) uncorr[b] = 1;
+      if (b + 1 < nframes && acc[b+1] && eff_linked[b+1] && fr[b+1].hdr_err) begin
+        uncorr[b] = 1;
+        n_mark_next++;
+      end
       if (out_uncorrectable !== uncorr[b] || out_mode != epoch_mode_of[b])
         $fatal(
             1,
@@ -1124,9 +1130,10 @@ module tb_msn_hd_scheduler;
              n_idle_expected, n_trunc, n_checks, n_outs);
     $display("uncorrectable %0d, discards %0d, flywheel periods %0d, dropped blocks %0d", n_uncorr,
              n_discards, n_flywheel, n_dropped);
-    $display("cycles with RX_CFG_WAIT %0d", n_cfg_wait);
+    $display("cycles with RX_CFG_WAIT %0d, blocks marked for the next header error %0d",
+             n_cfg_wait, n_mark_next);
     if (n_trunc == 0 || n_idle_expected == 0 || n_discards == 0 || n_flywheel == 0 ||
-        n_dropped == 0 || n_uncorr == 0 || n_cfg_wait == 0)
+        n_dropped == 0 || n_uncorr == 0 || n_cfg_wait == 0 || n_mark_next == 0)
       $fatal(1, "a case of the plan was not reached");
     $display("TEST PASSED");
     $finish;
