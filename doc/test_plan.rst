@@ -994,6 +994,8 @@ list fails the target. The HD top-level tests must reach:
 * a loss after five bad alignment words, and a good word after four bad ones
   that keeps the sync;
 * a header corrected with three bit errors, and a header error;
+* a row-half flip whose crossing into a pair entry cleared by a chain
+  restart is dropped;
 * a transmit soft reset with words in the ingress FIFO, and a receive soft
   reset while in sync;
 * a client held by the ingress FIFO at the ``o_tx_tready`` threshold.

@@ -1,5 +1,7 @@
 // Binds the test plan's cover points into the HD top level.
-bind msn_fec_hd msn_tb_cover_points u_cover_points (
+bind msn_fec_hd msn_tb_cover_points #(
+    .E(ENGINES)
+) u_cover_points (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
     .i_tx_srst          (tx_srst),
@@ -27,5 +29,11 @@ bind msn_fec_hd msn_tb_cover_points u_cover_points (
     .i_check_bad        (u_rx_aligner.u_ctrl.bad_r),
     .i_hdr_valid        (u_rx_deframer.hdr_valid),
     .i_hdr_ok           (u_rx_deframer.hdr_ok),
-    .i_hdr_errors       (u_rx_deframer.hdr_errors)
+    .i_hdr_errors       (u_rx_deframer.hdr_errors),
+    .i_commit_valid     (u_hd_decoder.commit_valid),
+    .i_commit_next_valid(u_hd_decoder.commit_next_valid),
+    .i_restart_hit      (u_hd_decoder.restart_hit),
+    .i_commit_m_sel     (u_hd_decoder.commit_m_sel),
+    .i_commit_flip_valid(u_hd_decoder.commit_flip_valid),
+    .i_commit_pos       (u_hd_decoder.commit_pos)
 );

@@ -1,7 +1,9 @@
 // Cover points of the test plan on the HD top level, bound into msn_fec_hd by the coverage build.
 module msn_tb_cover_points
   import msn_pkg::*;
-(
+#(
+    parameter int E = 64
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -37,7 +39,15 @@ module msn_tb_cover_points
     // HEADER DECODER
     input logic       i_hdr_valid,
     input logic       i_hdr_ok,
-    input logic [2:0] i_hdr_errors
+    input logic [2:0] i_hdr_errors,
+
+    // HD DECODER COMMITS
+    input logic                               i_commit_valid,
+    input logic                               i_commit_next_valid,
+    input logic                               i_restart_hit,
+    input m_sel_e                             i_commit_m_sel,
+    input logic   [E-1:0][T_MAX-1:0]          i_commit_flip_valid,
+    input logic   [E-1:0][T_MAX-1:0][ROW_W:0] i_commit_pos
 );
 
   localparam int KEPT_BAD = 4;
@@ -46,6 +56,19 @@ module msn_tb_cover_points
   function automatic logic hd_mode(mode_t mode, m_sel_e m_sel, t_sel_e t_sel);
     return mode.code == CODE_HD && mode.m_sel == m_sel && mode.t_sel == t_sel;
   endfunction
+
+  // A flip in the row half of a component crosses into the next pair entry.
+  logic commit_row_flip;
+
+  always_comb begin
+    commit_row_flip = 1'b0;
+    for (int e = 0; e < E; e++) begin
+      for (int t = 0; t < T_MAX; t++) begin
+        if (i_commit_flip_valid[e][t] && int'(i_commit_pos[e][t]) >= int'(mode_m(i_commit_m_sel)))
+          commit_row_flip = 1'b1;
+      end
+    end
+  end
 
   default clocking @(posedge i_clk);
   endclocking
@@ -202,6 +225,10 @@ module msn_tb_cover_points
 
   cp_hdr_error :
   cover property (i_hdr_valid && !i_hdr_ok);
+
+  // CHAIN RESTART
+  cp_restart_crossing_drop :
+  cover property (i_commit_valid && i_commit_next_valid && i_restart_hit && commit_row_flip);
 
   // SOFT RESETS
   cp_tx_srst_traffic :
