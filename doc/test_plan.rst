@@ -306,7 +306,7 @@ output.
    * - ``rx_case_loss_block``
      - a loss declared at a frame: that frame delivers no block and the
        block before it is delivered whole (R4-3)
-   * - ``rx_mode_restart_hdr_err``
+   * - ``rx_mode_restart_hdr_err``, ``rx_mode_restart_hdr_dec``
      - a far-end restart from t = 2 into t = 4 at m = 320 without a drain,
        whose first header has four errors, so its block pairs with the last
        t = 2 block in the t = 2 layout. Errors in that first new block are
@@ -318,7 +318,9 @@ output.
        header error and pairs with it; without that rule it would leave
        wrong and unmarked. Words, ``o_rx_tuser``, ``RX_MODE_CHANGE`` and the
        counters against the decoder model, and every unmarked word against
-       the words sent (``check_dec.py --unmarked-sent``)
+       the words sent (``check_dec.py --unmarked-sent``). In
+       ``rx_mode_restart_hdr_dec`` the first new header decodes, with
+       ``chain_start`` and the other mode, which is a header error as well
    * - ``rx_cfg_traffic``
      - receive sets committed while frames flow: a set with the same W
        takes effect at the next frame start, a W change waits for an empty

@@ -25,6 +25,7 @@ RISE_CASE_NAME = "rx_mode_t_rise"
 RISE_ALTERNATING = mm.RX_WINDOW_MAX + 3  # new frames without two adjacent decoded headers, odd
 NOISY_CASE_NAME = "rx_mode_lost_noisy"
 RESTART_CASE_NAME = "rx_mode_restart_hdr_err"
+RESTART_DECODED_CASE_NAME = "rx_mode_restart_hdr_dec"
 RESTART_ROW = 100  # row of the last old block that the mismatched pair changes
 RESTART_GROUP = 2  # slot of the mismatched pair whose decodes change it
 RESTART_SPARE = 8  # error columns beyond the 21 that the row syndromes need
@@ -428,15 +429,16 @@ def build_split(out_dir, command: str) -> list:
 # last old block and form a codeword of its own row component, so every syndrome of both pairs
 # is zero afterwards. Without the mark of the paired header error the old block would leave
 # unmarked with six wrong bits. The new headers then decode only in every other frame, so the
-# switch comes after the old block has left.
-def restart_plan() -> tuple[list, int, int]:
+# switch comes after the old block has left. In the second case the first new header decodes
+# with chain_start and the other mode, which makes it a header error all the same.
+def restart_plan(first_decoded: bool = False) -> tuple[list, int, int]:
     t2, t4 = mm.mode_value(320, 2), mm.mode_value(320, 4)
     cmax = mm.mode_info(t2).count_max
     steps = [Step(t2), Step(t2)] + [Step(t2, c) for c in (cmax, 61, cmax, 70, cmax)]
     steps[-1].note = "last t=2 frame, its block pairs with the first t=4 block"
     first_t4 = len(steps)
-    for n in range(RISE_ALTERNATING):
-        lost = n % 2 == 0
+    for n in range(RISE_ALTERNATING + int(first_decoded)):
+        lost = n % 2 == int(first_decoded)
         steps.append(Step(t4, cmax, lost=lost, restart=n == 0, note=f"t=4 frame {n}"
                           + (", far-end restart, chain_start" if n == 0 else "")
                           + (", 4 header errors" if lost else ", decodes, header error")))
@@ -548,9 +550,9 @@ def restart_errors(old_block: np.ndarray, row: int, columns: list, seed: int) ->
     raise RuntimeError(f"{RESTART_CASE_NAME}: no error pattern found")
 
 
-def restart_line(seed: int = 11):
+def restart_line(seed: int = 11, first_decoded: bool = False):
     """Line of the restart case, with (steps, first_t4, switch, sent, starts, changed bits)."""
-    steps, first_t4, switch = restart_plan()
+    steps, first_t4, switch = restart_plan(first_decoded)
     line, sent, starts, flips = build_line(steps, seed=seed)
     m = mm.mode_info(steps[0].mode).m
     flat = line.reshape(-1)
@@ -564,34 +566,37 @@ def restart_line(seed: int = 11):
     return line, steps, first_t4, switch, sent, starts, changed, int(errors.sum())
 
 
-def build_restart(out_dir, command: str) -> list:
-    line, steps, first_t4, switch, sent, starts, changed, error_count = restart_line()
+def build_restart(out_dir, command: str, first_decoded: bool = False) -> list:
+    name = RESTART_DECODED_CASE_NAME if first_decoded else RESTART_CASE_NAME
+    line, steps, first_t4, switch, sent, starts, changed, error_count = \
+        restart_line(first_decoded=first_decoded)
     res = mm.receive(line.reshape(-1))
     index = {p: i for i, p in enumerate(starts)}
     switches = [(e[0], index.get(e[1])) for e in res.events
                 if e[0] in ("mode_one_drain", "mode_adjacent")]
     if switches != [("mode_adjacent", switch)]:
-        raise RuntimeError(f"{RESTART_CASE_NAME}: mode switches {switches}")
+        raise RuntimeError(f"{name}: mode switches {switches}")
     run = dm.run(line, np.arange(len(line), dtype=np.int64))
     words, users, owners = run.words()
     old = next((ob for ob in run.outputs if ob.block.frame.position == starts[first_t4 - 1]), None)
     if old is None or not old.block.uncorrectable or old.block.frame.header_error:
-        raise RuntimeError(f"{RESTART_CASE_NAME}: the last t=2 block is not output marked")
+        raise RuntimeError(f"{name}: the last t=2 block is not output marked")
     wrong = [(r, c) for r, c in changed if old.block.flips[r, c]]
     if wrong != changed or int(old.block.flips.sum()) != len(changed):
-        raise RuntimeError(f"{RESTART_CASE_NAME}: the last t=2 block leaves with flips at "
+        raise RuntimeError(f"{name}: the last t=2 block leaves with flips at "
                            f"{np.argwhere(old.block.flips).tolist()}, expected {changed}")
     for ob, n in owners:
         if not ob.block.uncorrectable and not np.array_equal(
                 ob.words[n], sent[starts.index(ob.block.frame.position)][n]):
-            raise RuntimeError(f"{RESTART_CASE_NAME}: an unmarked word differs from the sent one")
+            raise RuntimeError(f"{name}: an unmarked word differs from the sent one")
     after = [i for i, s in enumerate(steps) if s.count and i >= switch]
     if not np.array_equal(words[-sum(steps[i].count for i in after):],
                           np.concatenate([sent[i] for i in after])) or users[-1]:
-        raise RuntimeError(f"{RESTART_CASE_NAME}: the t=4 words after the switch are not "
+        raise RuntimeError(f"{name}: the t=4 words after the switch are not "
                            "delivered")
+    how = "decodes with the other mode" if first_decoded else "fails"
     notes = [f"frame {first_t4} is the first after a far-end restart into t=4, and its header "
-             "fails, so its block pairs with the block of frame "
+             f"{how}, so it is a header error and its block pairs with the block of frame "
              f"{first_t4 - 1} in the t=2 layout",
              f"{error_count} block bits of frame {first_t4} are inverted so that the decodes of "
              f"that pair flip bits {' '.join(f'{r}:{c}' for r, c in changed)} of the block of "
@@ -600,8 +605,8 @@ def build_restart(out_dir, command: str) -> list:
              f"the block of frame {first_t4 - 1} is output with these six wrong bits and must be "
              "marked, because the frame after it had a header error and pairs with it",
              "the expected words come from the HD decoder model"]
-    folder = Path(out_dir) / RESTART_CASE_NAME
-    files = write_decoder_case(folder, RESTART_CASE_NAME, steps, line, {}, run, notes, command,
+    folder = Path(out_dir) / name
+    files = write_decoder_case(folder, name, steps, line, {}, run, notes, command,
                                ["offset=0"] + switch_keys(steps, starts, [switch], res))
     # the sent words, against which check_dec --unmarked-sent compares every unmarked word
     mm.write_client_file(folder / "tx_words.hex", np.concatenate(sent), comment=command)
@@ -673,7 +678,8 @@ def build(out_dir, command: str | None = None) -> list:
     return [(folder / name, (folder / name).stat().st_size)
             for name in ("rx_line.hex", "rx_expect.hex", "case.txt")] + build_gap(out_dir, command) \
         + build_rise(out_dir, command) + build_split(out_dir, command) \
-        + build_noisy(out_dir, command) + build_restart(out_dir, command)
+        + build_noisy(out_dir, command) + build_restart(out_dir, command) \
+        + build_restart(out_dir, command, first_decoded=True)
 
 
 def main(argv=None) -> int:

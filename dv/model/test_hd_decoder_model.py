@@ -732,9 +732,11 @@ def test_a_header_error_marks_its_block():
         assert ob.block.uncorrectable == (ob.block.fields.mfi in (target - 1, target))
 
 
-def test_far_end_restart_marks_the_block_before_the_failed_header(monkeypatch):
+@pytest.mark.parametrize("first_decoded", [False, True])
+def test_far_end_restart_marks_the_block_before_the_failed_header(monkeypatch, first_decoded):
     import gen_mode_cases as gm
-    line, steps, first, switch, sent, starts, changed, _ = gm.restart_line()
+    line, steps, first, switch, sent, starts, changed, _ = gm.restart_line(
+        first_decoded=first_decoded)
     cycles = np.arange(len(line), dtype=np.int64)
 
     def last_old(result):
