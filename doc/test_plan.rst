@@ -678,7 +678,7 @@ checker. Each rule is already in the specification.
    * - ``rx_hdr_predict``
      - m = 256, t = 4: a header with four errors inside a decoded chain. The
        block keeps both pairs and, having a header error, is output marked
-       uncorrectable (R2-1, R4-1).
+       uncorrectable, and so is the block before it (R2-1, R4-1, R4-5).
    * - ``rx_chain_start_rows``
      - t = 2, three errors in column 5 of a chain-start block at rows 10, 20
        and 30 are corrected by its row components (R2-3).
