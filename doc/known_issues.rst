@@ -26,8 +26,13 @@ Not built or not run yet
   ``rx_mode_lost_noisy``) among them.
 * ``rx_cfg_limit_<m>`` now takes its legal path: the set at the limit is
   applied before sync, and the sets one pass and one block above it are
-  rejected under traffic. A set rejected before sync, which the 16-engine
-  form checked, is no longer tested.
+  rejected under traffic. Sets rejected before sync (idle line, hunt and
+  presync) are tested in ``rx_cfg_early``.
+* ``rx_cfg_early``, ``rx_mode_restart_hdr_err`` and
+  ``rx_mode_restart_hdr_dec`` are new and have not run yet on the HD top
+  build, because that build did not get a slot of the shared build machine
+  in time. Their expected values and the decoder model rule they check pass
+  the model tests (``make test`` runs them in ``dv/model``).
 * The syndrome store meets 450 MHz by 597 ps before placement only without
   its commit unit, and the full HD top has not been synthesized. The commit
   unit was synthesized on its own (1,606,750 cells, 16,043 flops), but its
@@ -207,14 +212,13 @@ Weaknesses
   path from ``i_flush`` with a 30% port budget through a conflict record. The
   top level has to check that budget.
 * Every block whose own header was a header error is output as
-  uncorrectable, so a block that decoded correctly is also marked when its
-  header alone failed (about 4 blocks in 10,000 at a BER of 5e-3). This is
-  what keeps a new-mode block read in the old layout after a t rise from
-  leaving unmarked.
-* After a far-end restart into another t whose first header fails to decode,
-  the new block still pairs with the last old block, whose header is good and
-  which is not marked. Its decodes could flip bits of that old block. We
-  judge a clean wrong result very unlikely, but it is not proved.
+  uncorrectable, and so is the block before it when the two form a pair. A
+  block that decoded correctly is therefore marked when its own header or the
+  next one alone failed (about 4 headers in 10,000 fail at a BER of 5e-3, so
+  about 8 blocks in 10,000 are marked). This is what keeps a new-mode block
+  read in the old layout after a t rise, and the last old block after a
+  far-end restart whose first frame has a header error, from leaving
+  unmarked.
 * The window holds the output of a period's block 0 until the header of the
   frame that opened the period is decided (13 cycles after the line word
   holding header bit 127). On a line with a long gap inside a header this

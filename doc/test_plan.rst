@@ -182,7 +182,8 @@ by ``check_tx.py``.
        the alignment word straddling two words under 270 degrees, start
        offsets at the word boundaries, loss after five bad words and not four,
        header errors, bit slip; the cases without a loss are also checked by
-       ``check_dec.py``
+       ``check_dec.py``. A header error marks its own block and, when the
+       frame pairs with the one before it, that block as well
    * - ``rx_mode_lost_countdown``
      - t changes at m = 320 with seven of the eight drain headers corrupted,
        then back with all drain headers and the first new header corrupted;
@@ -214,7 +215,8 @@ by ``check_tx.py``.
        every m, and no pass at the test's m or at one other m):
        ``RX_CFG_REJECTED``, nothing pending or waiting, the active set
        unchanged over two frames, and every client word delivered without
-       ``o_rx_tuser``. A set rejected before sync is not tested
+       ``o_rx_tuser``. Sets rejected before sync are covered by
+       ``rx_cfg_early``
    * - ``irq``
      - every interrupt source that a correct block can raise, except
        ``RX_CFG_APPLIED`` (``irq_64``), the PRBS bits, ``TX_UNDERRUN`` and
@@ -304,6 +306,21 @@ output.
    * - ``rx_case_loss_block``
      - a loss declared at a frame: that frame delivers no block and the
        block before it is delivered whole (R4-3)
+   * - ``rx_mode_restart_hdr_err``, ``rx_mode_restart_hdr_dec``
+     - a far-end restart from t = 2 into t = 4 at m = 320 without a drain,
+       whose first header has four errors, so its block pairs with the last
+       t = 2 block in the t = 2 layout. Errors in that first new block are
+       placed so that the decodes of the wrong pair flip six bits in one row
+       of the old block, a codeword of its row component, and leave every
+       syndrome of both pairs zero. The new headers then decode only in every
+       other frame, so the switch comes after the old block has left. The
+       old block must carry ``o_rx_tuser`` because the frame after it had a
+       header error and pairs with it; without that rule it would leave
+       wrong and unmarked. Words, ``o_rx_tuser``, ``RX_MODE_CHANGE`` and the
+       counters against the decoder model, and every unmarked word against
+       the words sent (``check_dec.py --unmarked-sent``). In
+       ``rx_mode_restart_hdr_dec`` the first new header decodes, with
+       ``chain_start`` and the other mode, which is a header error as well
    * - ``rx_cfg_traffic``
      - receive sets committed while frames flow: a set with the same W
        takes effect at the next frame start, a W change waits for an empty
@@ -449,6 +466,19 @@ at E = 64:
        320 to 512, where W = 8 is the largest W that two passes allow.
        ``RX_PASSES`` is 0x22221, because two passes at m = 256 need W = 7 or
        less and one pass keeps the set legal there
+   * - ``rx_cfg_early``
+     - receive sets outside the limit committed before sync at m = 512 with
+       ``RX_CFG_REJECTED`` and ``RX_CFG_APPLIED`` enabled: on an idle line
+       (one pass more at m = 256, one block more, W of 4 and 0, no pass at
+       m = 384), in hunt on a line of noise (W of 9, one block more, no pass
+       at m = 512) and in presync (one pass more at m = 512). Each must set
+       ``RX_CFG_REJECTED`` alone and ``o_irq``, leave ``RX_COMMIT``,
+       ``RX_COMMIT_PENDING`` and ``RX_CFG_WAIT`` at 0 and keep
+       ``RX_ACTIVE`` and ``RX_PASSES_ACTIVE``. The legal set after each group
+       (W = 6 and W = 5 at the limit, then W = 7 with two passes) must apply
+       at once with ``RX_CFG_APPLIED`` alone. The receiver then locks on the
+       last set and decodes 12 frames at 1e-3 against the model, which gets
+       every commit from the dump and judges the sets itself
    * - ``irq_64``
      - ``irq`` with ``RX_CFG_APPLIED`` as well
    * - ``prbs_e2e_<m>_<t>``
@@ -648,7 +678,7 @@ checker. Each rule is already in the specification.
    * - ``rx_hdr_predict``
      - m = 256, t = 4: a header with four errors inside a decoded chain. The
        block keeps both pairs and, having a header error, is output marked
-       uncorrectable (R2-1, R4-1).
+       uncorrectable, and so is the block before it (R2-1, R4-1, R4-5).
    * - ``rx_chain_start_rows``
      - t = 2, three errors in column 5 of a chain-start block at rows 10, 20
        and 30 are corrected by its row components (R2-3).
@@ -994,6 +1024,8 @@ list fails the target. The HD top-level tests must reach:
 * a loss after five bad alignment words, and a good word after four bad ones
   that keeps the sync;
 * a header corrected with three bit errors, and a header error;
+* a row-half flip whose crossing into a pair entry cleared by a chain
+  restart is dropped;
 * a transmit soft reset with words in the ingress FIFO, and a receive soft
   reset while in sync;
 * a client held by the ingress FIFO at the ``o_tx_tready`` threshold.
