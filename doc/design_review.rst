@@ -326,8 +326,11 @@ outside CI.
        header is late.
      - ``tb_msn_hd_scheduler`` (one frame in eight with a header error, the
        mark of the block before it checked at every output start). Top
-       level: ``rx_mode_restart_hdr_err`` (directed, against the decoder
-       model).
+       level: ``rx_mode_restart_hdr_err`` (m = 320, t = 2 to t = 4 without a
+       drain, the wrong pair's decodes leave six flipped bits in one row of
+       the last old block with zero syndromes, switch after that block has
+       left; words and marks against the decoder model and every unmarked
+       word against the words sent).
    * - R5-1
      - A row decode of pair k and a column decode of pair k+1 both find the
        error at bit b within L_D cycles of each other. The first commits b,
