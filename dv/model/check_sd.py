@@ -192,6 +192,13 @@ def compare_counters(expected: dict, end: dict, seed, unpredicted=(), lines=None
         elif key not in end:
             problems.append(mismatch(seed, "-", cycle, f"CNT_{name.upper()} = {value}",
                                      "no value in the dump"))
+        elif isinstance(value, tuple):
+            # a flywheel tick met a frame start in the same cycle, where either count holds
+            text = " or ".join(str(v) for v in value)
+            lines.append(f"CNT_{name.upper()} = {end[key]}, the model allows {text}")
+            if int(end[key]) not in value:
+                problems.append(mismatch(seed, "-", cycle, f"CNT_{name.upper()} = {text}",
+                                         int(end[key])))
         elif int(end[key]) != value:
             problems.append(mismatch(seed, "-", cycle, f"CNT_{name.upper()} = {value}",
                                      int(end[key])))
@@ -220,17 +227,53 @@ def check_tx_counters(end: dict, seed, lines: list) -> list:
     return problems
 
 
+def prbs_changes(end: dict) -> list[tuple[int, int, int]]:
+    """Changes of the active PRBS_CHK_EN under traffic: (new value, first, last), where the
+    first client word taken (or not taken) under the new value lies between first and last."""
+    changes = []
+    while f"prbs_change{len(changes)}_on" in end:
+        k = len(changes)
+        changes.append((int(end[f"prbs_change{k}_on"]), int(end[f"prbs_change{k}_first"]),
+                        int(end[f"prbs_change{k}_last"])))
+    return changes
+
+
+def prbs_count(words: np.ndarray, on: bool, boundaries: list[tuple[int, int]]) -> int:
+    """Errors of the checker over the words when it starts on or off and changes at each
+    (word, value). Every switch on makes the next word taken a load word."""
+    errors, start = 0, 0 if on else None
+    for word, value in boundaries + [(len(words), 0)]:
+        if start is not None and not value:
+            errors += rm.prbs_check(words[start:word])[0]
+            start = None
+        elif start is None and value:
+            start = word
+    return errors
+
+
 def expected_prbs(frames, end: dict, lines: list) -> int | None:
     """CNT_PRBS_ERR from the model's client words when the checker took every word of the dump,
-    0 when it was off, None when it was enabled in mid-run."""
+    0 when it was off, None when it was enabled in mid-run without a record of the change.
+    Changes recorded under traffic are known to a range of words, so the count must be the
+    same with every change at either end of its range."""
     rx_active = int(end["rx_active"])
-    if not (rx_active >> 8) & 1:
-        return 0
-    if end.get("prbs_from_start") != "1":
+    changes = prbs_changes(end)
+    if not changes:
+        if not (rx_active >> 8) & 1:
+            return 0
+        if end.get("prbs_from_start") != "1":
+            return None
+        errors, losses = rm.prbs_check(rm.expected_words(frames)[0])
+        lines.append(f"PRBS31 checker model: {errors} bit errors, {losses} losses of lock")
+        return errors
+    if end.get("prbs_from_start") != "1" or changes[-1][0] != (rx_active >> 8) & 1:
         return None
-    errors, losses = rm.prbs_check(rm.expected_words(frames)[0])
-    lines.append(f"PRBS31 checker model: {errors} bit errors, {losses} losses of lock")
-    return errors
+    words = rm.expected_words(frames)[0]
+    early = prbs_count(words, True, [(first, on) for on, first, _ in changes])
+    late = prbs_count(words, True, [(min(last, len(words)), on) for on, _, last in changes])
+    lines.append(f"PRBS31 checker model: {len(changes)} changes of PRBS_CHK_EN, {early} bit "
+                 f"errors with each change at its first word, {late} at its last")
+    return early if early == late else None
 
 
 def evaluate(res: rm.SdRxResult, got, end: dict, args, seed) -> tuple[list, list]:
@@ -279,6 +322,9 @@ def evaluate(res: rm.SdRxResult, got, end: dict, args, seed) -> tuple[list, list
                      "(irregular line, not checked)")
 
     expected = res.prefix_counters(blocks)
+    if res.counters["lof"]:
+        lines.append(f"flywheel after {res.counters['lof']} losses: CNT_LOF_FRAMES "
+                     f"{expected['lof_frames']} predicted")
     expected["prbs_err"] = expected_prbs(frames, end, lines)
     problems += compare_counters(expected, end, seed, args.unpredicted.split(","), lines)
     problems += check_tx_counters(end, seed, lines)

@@ -14,6 +14,8 @@ WORD_BITS = WORD_SAMPLES * ch.SAMPLE_W
 FRAME_SAMPLES = mm.HDR_W + mm.SD_N * mm.SD_N
 BLOCK_SAMPLES = mm.SD_N * mm.SD_N
 MIN_FRAME_CYCLES = 124
+TICK_DELAY = 24  # D_T, from the next frame start to the tick of a block
+TICK_SPACING = 112  # fewest cycles between two decoder ticks
 PRBS_LOSS_RUN = 64  # errored words in a row that make the checker load again
 SIGN = 1 << (ch.SAMPLE_W - 1)
 ROTATIONS = (0, 180)
@@ -93,6 +95,8 @@ class SdFrame:
     words: np.ndarray | None = None
     overhead: mm.Overhead | None = None
     bip: int | None = None
+    align_cycle: int | None = None  # cycle of the word holding the last alignment sample
+    header_cycle: int | None = None  # cycle of the word holding the last header sample
 
     @property
     def delivered(self) -> bool:
@@ -227,7 +231,7 @@ class SdReceiver:
             first = False
             if bad == mm.LOSS_BAD_WORDS:
                 res.counters["lof"] += 1
-                res.events.append(("loss", position))
+                res.events.append(("loss", position, run))
                 return position
             if position + mm.HDR_W > total:
                 break
@@ -237,6 +241,8 @@ class SdReceiver:
             fr = SdFrame(position, rot, cycle,
                          int(cycles[block_word]) if block_word < len(cycles) else None,
                          int(cycles[last_word]) if last_word < len(cycles) else None, e, run)
+            fr.align_cycle = int(cycles[(position + mm.ALIGN_W - 1) // WORD_SAMPLES])
+            fr.header_cycle = int(cycles[(position + mm.HDR_W - 1) // WORD_SAMPLES])
 
             # OVERRUN
             if last_start is not None and cycle - last_start < MIN_FRAME_CYCLES:
@@ -313,8 +319,70 @@ class SdReceiver:
     @staticmethod
     def _finish(res: SdRxResult) -> None:
         res.counters.update(res.prefix_counters(len(res.delivered())))
-        if res.counters["lof"]:
-            res.counters["lof_frames"] = None
+        res.counters["lof_frames"] = lof_frames(res)
+
+
+# DECODER TICKS
+# Frame starts reach the decoder a fixed number of cycles after the line word that holds their
+# first header sample, so ticks are counted here in line cycles and that delay drops out.
+def run_ticks(starts: list[int], last_tick: int | None = None) -> list[int]:
+    """Tick of every block of a sync run whose next frame start is known."""
+    ticks = []
+    for n in range(len(starts) - 1):
+        tick = starts[n + 1] + TICK_DELAY
+        if last_tick is not None:
+            tick = max(tick, last_tick + TICK_SPACING)
+        ticks.append(tick)
+        last_tick = tick
+    return ticks
+
+
+def lof_frames(res: SdRxResult) -> int | tuple[int, ...] | None:
+    """CNT_LOF_FRAMES: flywheel ticks after a loss that find no complete block, up to the first
+    frame start of the next sync run. The first flywheel tick takes the last block received
+    before the loss. The specification does not say which line word of a frame the decoder's
+    frame start follows, nor whether a tick in the cycle of the frame start that ends the
+    flywheel counts, so every count that these leave possible is returned, a single one as an
+    int. A flywheel that runs to the end of the dump is not predicted."""
+    anchors = (lambda f: f.cycle, lambda f: f.align_cycle if f.align_cycle is not None else f.cycle,
+               lambda f: f.header_cycle if f.header_cycle is not None else f.cycle)
+    counts = set()
+    for anchor in anchors:
+        found = _lof_frames(res, anchor)
+        if found is None:
+            return None
+        counts |= found
+    return next(iter(counts)) if len(counts) == 1 else tuple(sorted(counts))
+
+
+def _lof_frames(res: SdRxResult, anchor) -> set[int] | None:
+    runs: dict[int, list[SdFrame]] = {}
+    for f in res.frames:
+        runs.setdefault(f.run, []).append(f)
+    totals = {0}
+    last_tick = None
+    for event in res.events:
+        if event[0] != "loss":
+            continue
+        frames = runs.get(event[2], [])
+        after = runs.get(event[2] + 1)
+        if len(frames) < 2 or not after:
+            return None
+        starts = [anchor(f) for f in frames]
+        ticks = run_ticks(starts, last_tick)
+        step = max(TICK_SPACING, starts[-1] - starts[-2])
+        end = anchor(after[0])
+        last_tick = ticks[-1] + step  # takes the last block
+        counted, meets = 0, False
+        while last_tick + step <= end:
+            if last_tick + step == end:
+                meets = True
+                break
+            last_tick += step
+            counted += 1
+        totals = {t + counted for t in totals} | ({t + counted + 1 for t in totals} if meets
+                                                   else set())
+    return totals
 
 
 def receive(words: np.ndarray, word_cycles, tol: int | list[tuple[int, int]] = mm.RX_TOL_DEFAULT,

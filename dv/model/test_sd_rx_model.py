@@ -141,10 +141,32 @@ def test_slip_loses_frame_after_five_bad_words_and_relocks():
     assert loss[1] == 8 * rm.FRAME_SAMPLES  # frames 4 to 8 have bad words, 8 is the fifth
     runs = {f.run for f in res.delivered()}
     assert runs == {0, 1}
-    assert res.counters["lof_frames"] is None
+    # flywheel ticks every 128 cycles from the tick of frame 6: the first takes frame 7, the
+    # next two come before the lock frame (stream frame 11, whose word straddles) and count
+    frames_run0 = [f for f in res.frames if f.run == 0]
+    lock = next(f for f in res.frames if f.run == 1)
+    step = frames_run0[-1].cycle - frames_run0[-2].cycle
+    ticks = [frames_run0[-1].cycle + rm.TICK_DELAY + k * step for k in range(2, 5)]
+    assert sum(t < lock.cycle for t in ticks) == res.counters["lof_frames"] == 2
     # blocks received after the slip and before the loss are decoded where the frame was
     flywheel = [f for f in res.delivered() if f.run == 0 and f.position > cut]
     assert len(flywheel) == 4 and all(f.uncorrectable for f in flywheel)
+
+
+def test_flywheel_counts_ticks_without_a_block_up_to_the_next_frame_start():
+    run0 = [rm.SdFrame(0, 0, c, None, None, 0, 0) for c in (100, 226, 353)]
+    res = rm.SdRxResult(frames=list(run0), events=[("loss", 0, 0)])
+    assert rm.lof_frames(res) is None  # no relock before the end
+    # ticks at 377 (frame 353), then 504 (takes the last block), 631, 758, 885
+    for start, expected in ((631, (0, 1)), (632, 1), (758, (1, 2)), (759, 2), (886, 3)):
+        res.frames = run0 + [rm.SdFrame(0, 0, start, None, None, 0, 1)]
+        assert rm.lof_frames(res) == expected, start
+    # the 112-cycle rule holds the ticks of a fast run back, and the flywheel step is 112
+    fast = [rm.SdFrame(0, 0, c, None, None, 0, 0) for c in (0, 103, 206, 309)]
+    assert rm.run_ticks([f.cycle for f in fast]) == [127, 239, 351]
+    res = rm.SdRxResult(frames=fast + [rm.SdFrame(0, 0, 800, None, None, 0, 1)],
+                        events=[("loss", 0, 0)])
+    assert rm.lof_frames(res) == 3  # 463 takes the last block, 575, 687 and 799 count
 
 
 def test_tolerance_applied_at_a_boundary_judges_the_next_frame_on():
@@ -194,6 +216,29 @@ def test_checker_compares_the_prbs_count_and_the_transmit_counters(tmp_path, cap
     end.write_text(text.replace("tx_seen_words=600\n", ""))
     assert check_sd.main([str(tmp_path)]) == 1
     assert "CNT_TX_FRAMES >= 8" in capsys.readouterr().out
+
+
+def test_prbs_count_follows_the_changes_of_the_checker_enable():
+    words = mm.Prbs31().words(400)
+    words[[20, 150, 300], 5] ^= 1
+    end = {"rx_active": str(24583 | 1 << 8), "prbs_from_start": "1"}
+    assert check_sd.prbs_count(words, True, []) == 3
+    # off from word 100 to 200: the error in word 150 is not taken, 200 is a load word
+    assert check_sd.prbs_count(words, True, [(100, 0), (200, 1)]) == 2
+    words[200, 1000] ^= 1  # in the state bits of the load word
+    assert check_sd.prbs_count(words, True, [(100, 0), (200, 1)]) > 100
+    words[200, 1000] ^= 1
+    frames = [rm.SdFrame(0, 0, 0, None, None, 0, 0, count=400, words=words)]
+    end.update(prbs_change0_on="0", prbs_change0_first="90", prbs_change0_last="110",
+               prbs_change1_on="1", prbs_change1_first="180", prbs_change1_last="210")
+    lines = []
+    assert check_sd.expected_prbs(frames, end, lines) == 2
+    # a change whose range holds an errored word leaves the count open
+    end["prbs_change1_first"] = "140"
+    assert check_sd.expected_prbs(frames, end, lines) is None
+    end["prbs_change1_first"] = "180"
+    end["rx_active"] = "24583"  # the last change must leave the active value
+    assert check_sd.expected_prbs(frames, end, lines) is None
 
 
 def test_index_jump_counts_twice():
