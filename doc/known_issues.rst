@@ -10,15 +10,24 @@ does not fail the run.
 Not built or not run yet
 ------------------------
 
-* The SD top-level tests run on one seed each, and the SD build has no long
-  run. Receive commits under traffic are tested in ``sd_rx_cfg_traffic``
-  through ``TOL``, the only receive field besides ``PRBS_CHK_EN`` that has an
-  effect in the SD build. A change of ``PRBS_CHK_EN`` under traffic is not
-  tested.
-* The SD receive model does not predict ``CNT_LOF_FRAMES`` after a loss of
-  frame, so ``sd_loss``, ``sd_tx_srst``, ``sd_tx_commit_frame`` and
-  ``sd_rx_cfg_traffic`` leave it unchecked. The counter wrap at 2^64 is tested
-  only in ``tb_msn_perf_mon``.
+* The SD build has no long run. Every SD top-level test runs on two seeds,
+  the second (``<name>_s2``) with another line offset and, for all but
+  ``sd_dec_4p35_s2``, ``sd_lock_s2`` and ``sd_tx_commit_edge_s2``, a
+  rotation of 180 degrees. The counter wrap at 2^64 is tested only in
+  ``tb_msn_perf_mon``.
+* ``sd_rx_prbs_commit`` switches ``PRBS_CHK_EN`` under traffic, but the
+  specification places the change at a receive frame boundary and not at a
+  client word. The errored blocks are therefore kept frames away from each
+  change, and the words that the checker takes or leaves in the last cycles
+  before a change are not tested.
+* The SD receive model predicts ``CNT_LOF_FRAMES`` from the decoder
+  flywheel. The specification gives the decoder's frame start only at the
+  decoder, so the model counts the ticks from the line word holding the first
+  header sample, the last alignment sample and the last header sample in
+  turn, and accepts every count these give. It does the same for a tick in
+  the cycle of the frame start that ends the flywheel, where the
+  specification does not say whether the tick counts. In the runs so far all
+  three gave one count.
 * Every HD top-level test builds with 64 engines, and the 16-engine top
   build is gone. In the latest dry run of ``.ci/run``, on a clean clone with
   the RTL and tests of the final tree, all 118 HD and 21 SD top-level tests
@@ -111,8 +120,18 @@ Not built or not run yet
 Failing tests
 -------------
 
-No test of ``make test`` fails at present, and ``dv/tests/known_failures.txt``
-lists none.
+The four SD tests below fail and are listed in ``dv/tests/known_failures.txt``.
+
+* ``sd_loss_s2``, ``sd_tx_srst_s2``, ``sd_tx_commit_frame_s2`` and
+  ``sd_rx_cfg_traffic_s2`` run at a rotation of 180 degrees and lose the
+  frame. The samples of the block before the loss that lie in the line word
+  holding the first sample of the loss frame are decoded without the
+  derotation, although that block was received in sync. The model gives the
+  design's counts exactly when it leaves those samples uninverted.
+  ``CNT_CORR_ONES`` and ``CNT_CORR_ZEROS`` then differ from the model, and in
+  ``sd_tx_srst_s2`` that block carries another payload count, so 48 words
+  reach the client that the model does not deliver. The same tests at
+  0 degrees pass.
 
 Mutants
 -------

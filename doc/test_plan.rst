@@ -487,7 +487,14 @@ before the dump began. ``CNT_TX_WORDS`` and ``CNT_TX_UNDERRUN`` must equal the
 words the client model handed over and the underrun cycles the line model saw,
 and ``CNT_TX_FRAMES`` must be at least the number of frame heads seen on the
 transmit line, because frames that the builder has started may not have
-reached the line yet. ``CNT_LOF_FRAMES`` is not predicted after a loss.
+reached the line yet. After a loss the model counts ``CNT_LOF_FRAMES`` from
+the decoder flywheel: a tick every ``max(112, f(L) - f(L-1))`` cycles from the
+tick of block L - 1, of which the first takes block L and every later one
+before the first frame start of the next lock counts.
+
+Every test also runs on a second seed as ``<name>_s2``, with another line
+offset and, where the test takes them from the line, a rotation of 180
+degrees.
 
 .. list-table::
    :header-rows: 1
@@ -591,6 +598,18 @@ reached the line yet. ``CNT_LOF_FRAMES`` is not predicted after a loss.
        write after the commit reaches the boundary, and a shadow out of range
        by then is rejected there. The model follows the same tolerances and
        checks every word and counter after the release
+   * - ``sd_rx_prbs_commit``
+     - ``PRBS_CHK_EN`` switched through the receive shadow set under PRBS31
+       traffic on a noiseless line, with two blocks of weight-36 codewords in
+       each phase. A commit that keeps the bit set, and a commit that clears
+       it followed by a shadow write that sets it again before the boundary,
+       leave ``PRBS_LOCK`` set throughout. Cleared, the lock falls without
+       ``PRBS_LOSS`` and the errors are not counted. Set again, the checker
+       loads, locks and counts. Then it is cleared and set in consecutive
+       frames. ``CNT_PRBS_ERR`` must equal the testbench reference after each
+       phase, and the model counts the client words of every phase the
+       checker was on, with each change placed anywhere between its commit
+       and its apply, and requires the same count at both ends
 
 Long run
 --------

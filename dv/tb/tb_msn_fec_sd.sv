@@ -240,6 +240,7 @@ module tb_msn_fec_sd
       "sd_tx_commit_frame": test_tx_commit_frame();
       "sd_rx_cfg_traffic": test_rx_cfg_traffic();
       "sd_tx_commit_edge": test_tx_commit_edge();
+      "sd_rx_prbs_commit": test_rx_prbs_commit();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -283,7 +283,7 @@ task automatic rx_commit_mid_frame(logic [31:0] cfg, longint frame, string what)
     rx_dump.record($sformatf("tol_change%0d_tol", rx_tol_changes), 64'(cfg[15:12]));
     rx_tol_changes++;
   end
-  $display("sd_rx_cfg_traffic: %s committed at edge %0d, frame %0d starts at edge %0d", what,
+  $display("%s: %s committed at edge %0d, frame %0d starts at edge %0d", test_name, what,
            commit_edge, frame, start);
 endtask
 
@@ -310,7 +310,7 @@ task automatic rx_commit_rejected(logic [31:0] cfg, logic [31:0] passes, string 
   reg_expect(REG_IRQ_STATUS, 32'h0, 32'h1 << IRQ_RX_CFG_APPLIED);
   reg_write(REG_RX_CFG, active);
   reg_write(REG_RX_PASSES, active_passes);
-  $display("sd_rx_cfg_traffic: %s rejected", what);
+  $display("%s: %s rejected", test_name, what);
 endtask
 
 // A commit in the middle of frame - 1 and a shadow write after it. The shadow at the start of
@@ -345,7 +345,7 @@ task automatic rx_commit_then_shadow(logic [31:0] committed, logic [31:0] shadow
       $fatal(1, "shadow 0x%08h out of range by the boundary: IRQ_STATUS 0x%08h", shadow, irq);
     reg_expect(REG_RX_ACTIVE, old_active);
   end
-  $display("sd_rx_cfg_traffic: commit of 0x%08h, shadow 0x%08h before frame %0d at edge %0d: %s",
+  $display("%s: commit of 0x%08h, shadow 0x%08h before frame %0d at edge %0d: %s", test_name,
            committed, shadow, frame, start, valid ? "shadow applied" : "rejected");
 endtask
 
@@ -619,4 +619,142 @@ task automatic test_tx_commit_edge();
   result("tx_commit_lead", $sformatf("%0d", EDGE_COMMIT_LEAD));
   client.enable = 1'b0;
   line.set_pace(pace_step, pace_period);
+endtask
+
+// TEST: SD_RX_PRBS_COMMIT
+// PRBS_CHK_EN switched through the receive shadow set under PRBS31 traffic on a noiseless line.
+// Weight-36 product codewords on the line reach the checker as 36 payload bit errors per block.
+// They are counted while the checker is on and not while it is off, and every change of the
+// active bit is recorded for the model with the client words on either side of the apply. The
+// specification places the apply at a receive frame boundary but not at a client word, so the
+// errored blocks are kept frames away from every change and the model checks that the count does
+// not depend on where in that range the change fell.
+localparam int PRBS_COMMIT_BLOCKS = 2;  // blocks with a codeword in each phase
+localparam int PRBS_APPLY_MARGIN = 8;  // client words past the apply seen on the bus
+localparam real PRBS_DELIVER_FRAMES = 6.0;  // past the output of a block
+
+int prbs_changes = 0;
+
+// errored blocks far enough ahead that their words reach the client after a commit made now
+task automatic prbs_flip_ahead(int blocks, output longint first);
+  first = rx_next_frame() + 1;
+  for (int i = 0; i < blocks; i++) flip_codeword(first + longint'(i));
+endtask
+
+task automatic prbs_record_change(bit on, longint first_word);
+  rx_dump.record($sformatf("prbs_change%0d_on", prbs_changes), 64'(on));
+  rx_dump.record($sformatf("prbs_change%0d_first", prbs_changes), 64'(first_word));
+  rx_dump.record($sformatf("prbs_change%0d_last", prbs_changes),
+                 64'(sink.received + PRBS_APPLY_MARGIN));
+  prbs_changes++;
+endtask
+
+// STATUS.PRBS_LOCK read about every 8 cycles for a number of cycles must stay set
+task automatic prbs_lock_holds(longint cycles, string what);
+  logic   [31:0] status;
+  longint        stop;
+  stop = now() + cycles;
+  while (now() < stop) begin
+    reg_read(REG_STATUS, status);
+    if (!status[STATUS_PRBS_LOCK]) $fatal(1, "%s: STATUS 0x%08h, PRBS_LOCK cleared", what, status);
+    wait_cycles(4);
+  end
+endtask
+
+task automatic test_rx_prbs_commit();
+  logic            [31:0] cfg_on;
+  logic            [31:0] cfg_off;
+  logic            [31:0] status;
+  logic            [31:0] irq;
+  longint                 first;
+  longint                 words;
+  longint                 expected;
+  longint unsigned        count;
+
+  prbs_start();
+  prbs_wait_lock(frames_to_cycles(12.0));
+  cfg_on  = RX_CFG_RESET | 32'h1 << RX_CFG_PRBS_CHK;
+  cfg_off = RX_CFG_RESET;
+  reg_write(REG_IRQ_STATUS, IRQ_MASK);
+
+  // on: every error is counted
+  prbs_flip_ahead(PRBS_COMMIT_BLOCKS, first);
+  run_frames(real'(PRBS_COMMIT_BLOCKS) + PRBS_DELIVER_FRAMES);
+  expected = longint'(PRBS_COMMIT_BLOCKS * CODEWORD_WEIGHT);
+  prbs_expect_count("checker on", expected);
+  reg_expect(REG_IRQ_STATUS, 32'h1 << IRQ_PRBS_ERROR,
+             32'h1 << IRQ_PRBS_ERROR | 32'h1 << IRQ_PRBS_LOSS);
+  reg_write(REG_IRQ_STATUS, IRQ_MASK);
+
+  // a commit that keeps PRBS_CHK_EN set changes nothing
+  rx_commit_mid_frame(cfg_on, rx_next_frame() + 1, "PRBS_CHK_EN kept");
+  prbs_lock_holds(frames_to_cycles(2.0), "commit keeping PRBS_CHK_EN");
+
+  // off then on again in the shadow before the boundary: the set applied keeps the checker on
+  rx_commit_then_shadow(cfg_off, cfg_on, rx_next_frame() + 1, 1'b1);
+  prbs_lock_holds(frames_to_cycles(2.0), "shadow back on before the boundary");
+
+  // off: the lock clears without PRBS_LOSS, and errors are not counted
+  words = sink.received;
+  rx_commit_mid_frame(cfg_off, rx_next_frame() + 1, "PRBS_CHK_EN off");
+  prbs_record_change(1'b0, words);
+  prbs_ref_on = 1'b0;
+  wait_cycles(16);
+  reg_read(REG_STATUS, status);
+  reg_read(REG_IRQ_STATUS, irq);
+  if (status[STATUS_PRBS_LOCK] || irq[IRQ_PRBS_LOSS] || irq[IRQ_PRBS_ERROR])
+    $fatal(1, "checker off: STATUS 0x%08h, IRQ_STATUS 0x%08h", status, irq);
+  prbs_flip_ahead(PRBS_COMMIT_BLOCKS, first);
+  run_frames(real'(PRBS_COMMIT_BLOCKS) + PRBS_DELIVER_FRAMES);
+  prbs_expect_count("checker off", expected);
+  reg_read(REG_STATUS, status);
+  reg_read(REG_IRQ_STATUS, irq);
+  if (status[STATUS_PRBS_LOCK] || irq[IRQ_PRBS_LOSS] || irq[IRQ_PRBS_ERROR])
+    $fatal(1, "errors with the checker off: STATUS 0x%08h, IRQ_STATUS 0x%08h", status, irq);
+
+  // on again: a load word, lock, and the errors after it counted
+  words = sink.received;
+  rx_commit_mid_frame(cfg_on, rx_next_frame() + 1, "PRBS_CHK_EN on");
+  prbs_record_change(1'b1, words);
+  prbs_ref_loaded = 1'b0;
+  prbs_ref_lock   = 1'b0;
+  prbs_ref_run    = 0;
+  prbs_ref_clean  = 0;
+  prbs_ref_on     = 1'b1;
+  prbs_wait_lock(frames_to_cycles(2.0));
+  prbs_flip_ahead(PRBS_COMMIT_BLOCKS, first);
+  run_frames(real'(PRBS_COMMIT_BLOCKS) + PRBS_DELIVER_FRAMES);
+  expected += longint'(PRBS_COMMIT_BLOCKS * CODEWORD_WEIGHT);
+  prbs_expect_count("checker on again", expected);
+  reg_read(REG_IRQ_STATUS, irq);
+  if (!irq[IRQ_PRBS_ERROR] || irq[IRQ_PRBS_LOSS])
+    $fatal(1, "errors with the checker on again: IRQ_STATUS 0x%08h", irq);
+  reg_expect(REG_STATUS, 32'h1 << STATUS_PRBS_LOCK, 32'h1 << STATUS_PRBS_LOCK);
+
+  // off and on in consecutive frames
+  reg_write(REG_IRQ_STATUS, IRQ_MASK);
+  words = sink.received;
+  rx_commit_mid_frame(cfg_off, rx_next_frame() + 1, "PRBS_CHK_EN off for one frame");
+  prbs_record_change(1'b0, words);
+  prbs_ref_on = 1'b0;
+  words = sink.received;
+  rx_commit_mid_frame(cfg_on, rx_next_frame() + 1, "PRBS_CHK_EN on after one frame");
+  prbs_record_change(1'b1, words);
+  prbs_ref_loaded = 1'b0;
+  prbs_ref_lock   = 1'b0;
+  prbs_ref_run    = 0;
+  prbs_ref_clean  = 0;
+  prbs_ref_on     = 1'b1;
+  prbs_wait_lock(frames_to_cycles(2.0));
+  run_frames(4.0);
+  prbs_expect_count("one frame off", expected);
+  if (line.flips_done != longint'(3 * PRBS_COMMIT_BLOCKS * CODEWORD_WEIGHT))
+    $fatal(1, "%0d of %0d flips placed", line.flips_done, 3 * PRBS_COMMIT_BLOCKS * CODEWORD_WEIGHT);
+  read_counter(CNT_UNCORR, count);
+  if (count != 0) $fatal(1, "%0d uncorrectable blocks on a noiseless line", count);
+  $display("sd_rx_prbs_commit: %0d active PRBS_CHK_EN changes, %0d errors counted of %0d placed",
+           prbs_changes, expected, line.flips_done);
+  result("prbs_changes", $sformatf("%0d", prbs_changes));
+  result("prbs_errors", $sformatf("%0d", expected));
+  loopback_finish();
 endtask
