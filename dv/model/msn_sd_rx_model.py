@@ -13,9 +13,8 @@ WORD_SAMPLES = mm.SD_LINE_W
 WORD_BITS = WORD_SAMPLES * ch.SAMPLE_W
 FRAME_SAMPLES = mm.HDR_W + mm.SD_N * mm.SD_N
 BLOCK_SAMPLES = mm.SD_N * mm.SD_N
-MIN_FRAME_CYCLES = 124
-TICK_DELAY = 24  # D_T, from the next frame start to the tick of a block
-TICK_SPACING = 112  # fewest cycles between two decoder ticks
+MIN_FRAME_CYCLES = dm.OVERRUN_SPACING
+TICK_SPACING = dm.SPACING_DECODED  # least flywheel step
 PRBS_LOSS_RUN = 64  # errored words in a row that make the checker load again
 SIGN = 1 << (ch.SAMPLE_W - 1)
 ROTATIONS = (0, 180)
@@ -325,16 +324,10 @@ class SdReceiver:
 # DECODER TICKS
 # Frame starts reach the decoder a fixed number of cycles after the line word that holds their
 # first header sample, so ticks are counted here in line cycles and that delay drops out.
-def run_ticks(starts: list[int], last_tick: int | None = None) -> list[int]:
+def run_ticks(frames: list[SdFrame], anchor, last_tick: int | None = None) -> list[int]:
     """Tick of every block of a sync run whose next frame start is known."""
-    ticks = []
-    for n in range(len(starts) - 1):
-        tick = starts[n + 1] + TICK_DELAY
-        if last_tick is not None:
-            tick = max(tick, last_tick + TICK_SPACING)
-        ticks.append(tick)
-        last_tick = tick
-    return ticks
+    starts = [anchor(f) for f in frames]
+    return dm.tick_times(starts, [f.overrun for f in frames], last_tick)
 
 
 def lof_frames(res: SdRxResult) -> int | tuple[int, ...] | None:
@@ -369,7 +362,7 @@ def _lof_frames(res: SdRxResult, anchor) -> set[int] | None:
         if len(frames) < 2 or not after:
             return None
         starts = [anchor(f) for f in frames]
-        ticks = run_ticks(starts, last_tick)
+        ticks = run_ticks(frames, anchor, last_tick)
         step = max(TICK_SPACING, starts[-1] - starts[-2])
         end = anchor(after[0])
         last_tick = ticks[-1] + step  # takes the last block

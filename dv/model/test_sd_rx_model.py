@@ -146,7 +146,7 @@ def test_slip_loses_frame_after_five_bad_words_and_relocks():
     frames_run0 = [f for f in res.frames if f.run == 0]
     lock = next(f for f in res.frames if f.run == 1)
     step = frames_run0[-1].cycle - frames_run0[-2].cycle
-    ticks = [frames_run0[-1].cycle + rm.TICK_DELAY + k * step for k in range(2, 5)]
+    ticks = [frames_run0[-1].cycle + rm.dm.TICK_DELAY + k * step for k in range(2, 5)]
     assert sum(t < lock.cycle for t in ticks) == res.counters["lof_frames"] == 2
     # blocks received after the slip and before the loss are decoded where the frame was
     flywheel = [f for f in res.delivered() if f.run == 0 and f.position > cut]
@@ -161,12 +161,18 @@ def test_flywheel_counts_ticks_without_a_block_up_to_the_next_frame_start():
     for start, expected in ((631, (0, 1)), (632, 1), (758, (1, 2)), (759, 2), (886, 3)):
         res.frames = run0 + [rm.SdFrame(0, 0, start, None, None, 0, 1)]
         assert rm.lof_frames(res) == expected, start
-    # the 112-cycle rule holds the ticks of a fast run back, and the flywheel step is 112
+    # decoded blocks hold the ticks of a fast run back by the 112-cycle spacing, and the
+    # flywheel step is at least 112
     fast = [rm.SdFrame(0, 0, c, None, None, 0, 0) for c in (0, 103, 206, 309)]
-    assert rm.run_ticks([f.cycle for f in fast]) == [127, 239, 351]
+    assert rm.run_ticks(fast, lambda f: f.cycle) == [127, 239, 351]
     res = rm.SdRxResult(frames=fast + [rm.SdFrame(0, 0, 800, None, None, 0, 1)],
                         events=[("loss", 0, 0)])
     assert rm.lof_frames(res) == 3  # 463 takes the last block, 575, 687 and 799 count
+    # passed blocks only keep the next tick 80 cycles away
+    for f in fast[1:]:
+        f.overrun = True
+    assert rm.run_ticks(fast, lambda f: f.cycle) == [127, 239, 333]
+    assert rm.lof_frames(res) == 3  # 445, then 557, 669 and 781
 
 
 def test_tolerance_applied_at_a_boundary_judges_the_next_frame_on():
