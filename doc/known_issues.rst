@@ -120,18 +120,8 @@ Not built or not run yet
 Failing tests
 -------------
 
-The four SD tests below fail and are listed in ``dv/tests/known_failures.txt``.
-
-* ``sd_loss_s2``, ``sd_tx_srst_s2``, ``sd_tx_commit_frame_s2`` and
-  ``sd_rx_cfg_traffic_s2`` run at a rotation of 180 degrees and lose the
-  frame. The samples of the block before the loss that lie in the line word
-  holding the first sample of the loss frame are decoded without the
-  derotation, although that block was received in sync. The model gives the
-  design's counts exactly when it leaves those samples uninverted.
-  ``CNT_CORR_ONES`` and ``CNT_CORR_ZEROS`` then differ from the model, and in
-  ``sd_tx_srst_s2`` that block carries another payload count, so 48 words
-  reach the client that the model does not deliver. The same tests at
-  0 degrees pass.
+No test of ``make test`` fails at present, and ``dv/tests/known_failures.txt``
+lists none.
 
 Mutants
 -------
