@@ -654,12 +654,15 @@ start.
 
 The decoder keeps time in periods. Period n starts with a tick in cycle
 
-``t(n) = max(f(n+1) + D_T, t(n-1) + 112)`` with D_T = 24,
+``t(n) = max(f(n+1) + D_T, t(n-1) + P(n-1))`` with D_T = 24,
 
-so a tick follows the next frame start by D_T cycles and two ticks are at
-least 112 cycles apart. Block n must have received its last beat by cycle
-t(n). A period issues six slots of 16 cycles, one band of 16 lines per
-cycle, in cycles t(n) + 1 to t(n) + 96:
+so a tick follows the next frame start by D_T cycles. The spacing P(n-1) is
+80 cycles when block n-1 is passed on undecoded after an overrun (see the
+special cases below) and 112 cycles otherwise, also when block n-1 is
+missing. The beats of block n follow the line: the first comes no earlier
+than cycle f(n) + 9, the last no earlier than f(n) + 64, and the last must
+have arrived by cycle t(n). A period issues six slots of 16 cycles, one band
+of 16 lines per cycle, in cycles t(n) + 1 to t(n) + 96:
 
 .. list-table::
    :header-rows: 1
@@ -695,9 +698,9 @@ cycle, in cycles t(n) + 1 to t(n) + 96:
      - 3 (columns)
 
 Half-iterations are numbered 1 to 6 as in the table of half-iteration
-constants. A slot whose block is missing is idle. Slot 0 of period n runs only
-after the extrinsic values of slot 5 of period n-1 are written, which the
-112-cycle spacing ensures.
+constants. A slot whose block is missing or passed on undecoded runs no
+half-iteration. Slot 0 of period n runs only after the extrinsic values of
+slot 5 of period n-1 are written, which the 112-cycle spacing ensures.
 
 The first beat of block n leaves in cycle
 
@@ -710,9 +713,10 @@ after the block's frame start for every error pattern and every frame. At the
 200 Gb/s pace (126.7 cycles per frame on average) and at 124 cycles this holds.
 With S of 144 or more the second term takes over and the latency becomes
 2S + 129 cycles, which is again fixed for a constant S. On an irregular line the
-latency is 416 cycles whenever f(n+2) - f(n) is at most 287 and t(n+1) was not
-held back by the 112-cycle rule. The latency seen at the client adds the
-aligner ahead of the decoder and the egress after it.
+latency is 416 cycles whenever ``f(n+2) - f(n) + t(n+1) - (f(n+2) + D_T)``, the
+frame spacing plus the hold-back of the tick, is at most 287. The rule holds
+for passed blocks as well. The latency seen at the client adds the aligner
+ahead of the decoder and the egress after it.
 
 Each beat carries the sideband of the block's first beat (``mode``, ``mfi``,
 ``linked``, ``chain_start``), its own ``first``, ``last`` and ``row``, and the
@@ -726,12 +730,28 @@ other.
 Special cases:
 
 * Overrun. A frame start that follows the previous one by fewer than 124
-  cycles raises ``o_overrun`` in its cycle. Its block is passed on undecoded:
-  the output holds the hard decisions h, the block is uncorrectable and counts
-  no corrections. The block before it is decoded normally. Its tick can be
-  held back by the 112-cycle rule by at most 9 cycles, because a frame takes
-  at least 103 cycles at full line rate, and the first term of the output
-  rule absorbs this, so the blocks before and after keep their output time.
+  cycles is an overrun. The first frame start after a reset is never one. An
+  overrun raises ``o_overrun`` in its cycle, which ``CNT_SD_OVERRUN`` counts,
+  and its block is passed on undecoded. A passed block goes through the
+  buffers and periods like any other block and leaves at the time given
+  above, but it runs no half-iteration. Its output holds the hard decisions
+  h, it is uncorrectable (so ``o_rx_tuser`` is high on its client words) and
+  it counts no corrections. Whether a block is decoded
+  depends only on the spacing of its own frame start. In a burst at full line
+  rate the first block is decoded and every later one is passed, and from the
+  first frame start that comes 124 cycles or more after the one before, the
+  blocks are decoded again.
+* Sustained overrun. A frame of 65,664 samples fills 102.6 line words, so
+  frame starts are at least 102 cycles apart. Only a decoded block holds the
+  next tick back, by at most 10 cycles for each frame start that follows the
+  one before by fewer than 112 cycles, and the 80-cycle spacing after a passed
+  block does not hold a tick back at this rate. A tick therefore comes at most
+  20 cycles after ``f(n+1) + D_T``, and the first term of the output rule
+  absorbs this. Every block, decoded or passed, leaves exactly 416 cycles
+  after its frame start, in a burst of any length and after it, and its 32
+  beats end at least 70 cycles before the next block starts to leave. Every
+  block finds a free buffer at its first beat and completes after the tick of
+  the block before it, so every block that arrives leaves once, in order.
 * Loss. A loss (``i_loss``, or ``i_sync`` falling) drops the block still being
   received. Ticks go on as a flywheel, every ``max(112, f(L) - f(L-1))``
   cycles after the last tick, where f(L) is the last frame start before the
@@ -740,7 +760,7 @@ Special cases:
   ``o_lof_frame``, from the first block after a reset on. The next frame start
   ends the flywheel. If no block is left in the decoder at that point, the
   period timer starts afresh and the new blocks have the normal latency.
-  Otherwise the 112-cycle rule applies to the next tick.
+  Otherwise the spacing rule applies to the next tick.
 * Mode change. The SD build has a single mode, so the decoder never sees a
   mode change. It does not read ``mode`` and passes it on with the block.
   Drain frames, if a far end sends them, are blocks like any other.
@@ -749,8 +769,7 @@ Special cases:
   in the first cycle after the release is taken, and the first block after
   the release leaves at the normal time.
 * A block whose beats stop before its last beat is dropped when the next
-  first beat arrives. A block that completes while an earlier complete block
-  still waits for its tick replaces that block, which is then dropped.
+  first beat arrives.
 
 Information bits
 ~~~~~~~~~~~~~~~~
