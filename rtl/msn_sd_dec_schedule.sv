@@ -39,9 +39,9 @@ module msn_sd_dec_schedule
 
   localparam int OLD_SLOT_FIRST = 3;  // half-iterations 3 to 5 run in the second period
   // The old block reads band k of its buffer in its last slot at phase 65 + k and writes nothing
-  // back, and beats arrive at most one per cycle with two per band. A block whose first beat comes
-  // at phase 66 or later can fill that buffer behind the reads.
-  localparam int REUSE_PHASE = SD_FINAL_PHASE + 2;
+  // back, and beats arrive at most one per cycle with two per band and are written a cycle later.
+  // A block whose first beat comes at phase 65 or later fills that buffer behind the reads.
+  localparam int REUSE_PHASE = SD_FINAL_PHASE + 1;
   localparam sd_timer_t TIMER_MAX = '1;
 
   logic rst;
@@ -84,6 +84,7 @@ module msn_sd_dec_schedule
   sd_buf_t                    complete_buffer_r;
   logic                       new_valid_r;
   sd_buf_t                    new_buffer_r;
+  logic                       new_pass_r;  // the new block is passed on undecoded
   logic                       old_valid_r;
   sd_buf_t                    old_buffer_r;
   logic                       old_overrun_r;  // kept apart because a new fill rewrites info_r
@@ -109,9 +110,10 @@ module msn_sd_dec_schedule
   end
 
   // FILL
-  // A first beat restarts the buffer of a block still filling, whose rest was lost. Without a free
-  // buffer the block is not taken. Nothing is written in reset, where the buffer number is not
-  // yet defined.
+  // A first beat restarts the buffer of a block still filling, whose rest was lost. The period
+  // spacing leaves a buffer free for every first beat on a line within the interface limits, and
+  // a_block_taken checks it. Nothing is written in reset, where the buffer number is not yet
+  // defined.
   logic    first;
   logic    fill_valid;
   sd_buf_t fill_buffer;
@@ -164,7 +166,8 @@ module msn_sd_dec_schedule
 
   assign loss_event = i_loss || (sync_r && !i_sync);
   assign request = since_frame_r == sd_timer_t'(SD_TICK_DELAY);
-  assign spaced = phase_r >= sd_timer_t'(SD_MIN_PERIOD - 1);
+  assign spaced = phase_r >= sd_timer_t'(SD_PASS_PERIOD - 1) &&
+      (new_pass_r || phase_r >= sd_timer_t'(SD_MIN_PERIOD - 1));
   assign tick_real = (request || tick_pending_r) && spaced;
   assign tick_flywheel = lost_r && run_r && !request && !tick_pending_r && phase_r >= period_r - 1'b1;
   assign tick = tick_real || tick_flywheel;
@@ -205,11 +208,16 @@ module msn_sd_dec_schedule
   end
 
   // ROLE CHANGES
+  sd_buf_t waiting_buffer;
+
+  assign waiting_buffer = completing ? fill_buffer : complete_buffer_r;
+
   always_ff @(posedge i_clk) begin
     if (rst) begin
       fill_active_r    <= 1'b0;
       complete_valid_r <= 1'b0;
       new_valid_r      <= 1'b0;
+      new_pass_r       <= 1'b0;
       old_valid_r      <= 1'b0;
     end else begin
       if (loss_event || completing) begin
@@ -223,9 +231,10 @@ module msn_sd_dec_schedule
       if (tick) begin
         old_valid_r      <= new_valid_r;
         old_buffer_r     <= new_buffer_r;
-        old_overrun_r    <= info_r[new_buffer_r].overrun;
+        old_overrun_r    <= new_pass_r;
         new_valid_r      <= completing || complete_valid_r;
-        new_buffer_r     <= completing ? fill_buffer : complete_buffer_r;
+        new_buffer_r     <= waiting_buffer;
+        new_pass_r       <= (completing || complete_valid_r) && info_r[waiting_buffer].overrun;
         complete_valid_r <= 1'b0;
       end else begin
         if (completing) begin
@@ -242,19 +251,26 @@ module msn_sd_dec_schedule
 
   logic      [HALF_SLOT_W-1:0] slot;
   logic                        slot_old;
+  logic                        slot_block;
+  sd_half_t                    slot_half;
+  logic                        slot_decode;
+  logic                        slot_reads;
   sd_issue_t                   issue_nxt;
-  sd_buf_t                     issue_buffer;
 
+  // A passed block reads its buffer only in its last half-iteration, for the hard bits.
   always_comb begin
     slot = HALF_SLOT_W'(phase_r >> SD_BAND_W);
     slot_old = !slot[0];
-    issue_buffer = slot_old ? old_buffer_r : new_buffer_r;
+    slot_block = slot_old ? old_valid_r : new_valid_r;
+    slot_half = slot_old ? sd_half_t'(OLD_SLOT_FIRST + 32'(slot >> 1)) : sd_half_t'(slot >> 1);
+    slot_decode = slot_old ? !old_overrun_r : !new_pass_r;
+    slot_reads = slot_decode || slot_half == sd_half_t'(SD_HALF_ITERATIONS - 1);
     issue_nxt = '{
-        valid: phase_r < sd_timer_t'(SD_ISSUE_CYCLES) && (slot_old ? old_valid_r : new_valid_r),
-        buffer: issue_buffer,
+        valid: phase_r < sd_timer_t'(SD_ISSUE_CYCLES) && slot_block && slot_reads,
+        buffer: slot_old ? old_buffer_r : new_buffer_r,
         band: sd_band_t'(phase_r),
-        half: slot_old ? sd_half_t'(OLD_SLOT_FIRST + 32'(slot >> 1)) : sd_half_t'(slot >> 1),
-        decode: slot_old ? !old_overrun_r : !info_r[new_buffer_r].overrun
+        half: slot_half,
+        decode: slot_decode
     };
   end
 
@@ -307,6 +323,18 @@ module msn_sd_dec_schedule
   assert property (@(posedge i_clk) disable iff (rst) first |-> i_beat.row == '0)
   else $error("first beat with row %0d", i_beat.row);
 
+  // The beats of a block follow the line, so the first comes no earlier than its frame start plus
+  // SD_FIRST_BEAT_MIN cycles and the last after the tick of the block before it.
+  a_first_beat_late :
+  assert property (@(posedge i_clk) disable iff (rst)
+                   first |-> since_frame_r >= sd_timer_t'(SD_FIRST_BEAT_MIN))
+  else $error("first beat %0d cycles after its frame start", since_frame_r);
+
+  a_last_beat_late :
+  assert property (@(posedge i_clk) disable iff (rst)
+                   completing && !first |-> age_r[fill_buffer] >= sd_timer_t'(SD_LAST_BEAT_MIN))
+  else $error("last beat %0d cycles after its frame start", age_r[fill_buffer]);
+
   a_complete_at_tick :
   assert property (@(posedge i_clk) disable iff (rst) completing |-> !complete_valid_r)
   else $error("block completed while the previous one waits for its period");
@@ -318,7 +346,22 @@ module msn_sd_dec_schedule
 
   a_tick_spacing :
   assert property (@(posedge i_clk) disable iff (rst) tick |-> spaced)
-  else $error("period shorter than %0d cycles", SD_MIN_PERIOD);
+  else $error("period shorter than its spacing");
+
+  // Every block that starts is stored, and every complete block reaches a period.
+  a_block_taken :
+  assert property (@(posedge i_clk) disable iff (rst) first |-> fill_valid)
+  else $error("block refused, no buffer free");
+
+  a_tick_after_old_reads :
+  assert property (@(posedge i_clk) disable iff (rst)
+                   tick && old_valid_r |-> phase_r >= sd_timer_t'(SD_FREE_PHASE - 1))
+  else $error("tick cuts the last half-iteration of the old block");
+
+  a_decoded_spacing :
+  assert property (@(posedge i_clk) disable iff (rst)
+                   tick && new_valid_r && !new_pass_r |-> phase_r >= sd_timer_t'(SD_MIN_PERIOD - 1))
+  else $error("tick before the write-back of a decoded block");
 
   a_one_request :
   assert property (@(posedge i_clk) disable iff (rst) request |-> !tick_pending_r)

@@ -297,7 +297,10 @@ package msn_sd_pkg;
   localparam int SD_FREE_PHASE = SD_FINAL_PHASE + SD_SLOT_CYCLES;  // old block has read its buffer
   localparam int SD_READ_LATENCY = 2;  // issue register to engine input
   localparam int SD_MIN_PERIOD = SD_ISSUE_CYCLES + 1 + SD_READ_LATENCY + SD_ENG_LATENCY - 1;
+  localparam int SD_PASS_PERIOD = SD_FREE_PHASE;  // after a passed block, which only copies its hard bits
   localparam int SD_TICK_DELAY = 24;  // frame start to the tick of the block before it
+  localparam int SD_FIRST_BEAT_MIN = 9;  // frame start to the first beat of its block, at least
+  localparam int SD_LAST_BEAT_MIN = 64;  // frame start to the last beat of its block, at least
   localparam int SD_FLYWHEEL_RESET = 127;  // flywheel period before two frame starts were seen
   localparam int SD_OUT_AGE = 416;  // frame start to the first output beat on a regular line
   localparam int SD_OUT_READY = 104;  // phase of the old period at the first output beat, at least

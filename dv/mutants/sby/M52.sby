@@ -73,6 +73,7 @@ module msn_seq_miter (
   wire [1:0] gold_complete_buffer_r;
   wire gold_new_valid_r;
   wire [1:0] gold_new_buffer_r;
+  wire gold_new_pass_r;
   wire gold_old_valid_r;
   wire [1:0] gold_old_buffer_r;
   wire gold_old_overrun_r;
@@ -104,6 +105,7 @@ module msn_seq_miter (
   wire [1:0] gate_complete_buffer_r;
   wire gate_new_valid_r;
   wire [1:0] gate_new_buffer_r;
+  wire gate_new_pass_r;
   wire gate_old_valid_r;
   wire [1:0] gate_old_buffer_r;
   wire gate_old_overrun_r;
@@ -147,6 +149,7 @@ module msn_seq_miter (
       .complete_buffer_r(gold_complete_buffer_r),
       .new_valid_r(gold_new_valid_r),
       .new_buffer_r(gold_new_buffer_r),
+      .new_pass_r(gold_new_pass_r),
       .old_valid_r(gold_old_valid_r),
       .old_buffer_r(gold_old_buffer_r),
       .old_overrun_r(gold_old_overrun_r),
@@ -181,6 +184,7 @@ module msn_seq_miter (
       .\complete_buffer_r.i (gold_complete_buffer_r),
       .\new_valid_r.i (gold_new_valid_r),
       .\new_buffer_r.i (gold_new_buffer_r),
+      .\new_pass_r.i (gold_new_pass_r),
       .\old_buffer_r.i (gold_old_buffer_r),
       .\old_overrun_r.i (gold_old_overrun_r),
       .\phase_r.i (gold_phase_r),
@@ -211,6 +215,7 @@ module msn_seq_miter (
       .complete_buffer_r(gate_complete_buffer_r),
       .new_valid_r(gate_new_valid_r),
       .new_buffer_r(gate_new_buffer_r),
+      .new_pass_r(gate_new_pass_r),
       .old_valid_r(gate_old_valid_r),
       .old_buffer_r(gate_old_buffer_r),
       .old_overrun_r(gate_old_overrun_r),
@@ -242,6 +247,7 @@ module msn_seq_miter (
     assert (gold_complete_buffer_r == gate_complete_buffer_r);
     assert (gold_new_valid_r == gate_new_valid_r);
     assert (gold_new_buffer_r == gate_new_buffer_r);
+    assert (gold_new_pass_r == gate_new_pass_r);
     assert (gold_old_valid_r == gate_old_valid_r || gold_phase_r == '1);
     assert (gold_old_buffer_r == gate_old_buffer_r);
     assert (gold_old_overrun_r == gate_old_overrun_r);
