@@ -5,12 +5,15 @@ module tb_msn_sd_decoder;
 
   localparam int BLOCKS_MAX = 64;
   localparam int FRAMES_MAX = 128;
-  localparam int CYCLES_MAX = 16000;
-  localparam int FIRST_BEAT = 10;  // frame start to the earliest beat of its block
+  localparam int CYCLES_MAX = 20000;
+  localparam int FIRST_BEAT = SD_FIRST_BEAT_MIN;  // frame start to the earliest beat of its block
   localparam int FAST = 124;
   localparam int OVERRUN_SPACING = 110;
   localparam int PACE_LEN = 3;
   localparam int PACE[PACE_LEN] = '{127, 127, 126};  // 126.7 cycles per frame
+  localparam int FULL_LEN = 5;
+  localparam int FULL[FULL_LEN] = '{102, 103, 102, 103, 103};  // full line rate, 102.6 cycles
+  localparam int BURST_FRAMES = 20;
 
   // CLOCK AND DUT
   logic clk = 1'b0;
@@ -95,39 +98,50 @@ module tb_msn_sd_decoder;
 
   // PLAN
   int frames;
-  int frame_block   [FRAMES_MAX];
-  int frame_start_at[FRAMES_MAX];
-  bit frame_overrun [FRAMES_MAX];
-  bit frame_expected[FRAMES_MAX];  // must leave
-  bit frame_may_drop[FRAMES_MAX];  // may leave or not, cut by a soft reset
-  bit frame_hdr_err [FRAMES_MAX];
-  bit frame_seen    [FRAMES_MAX];
+  int frame_block    [FRAMES_MAX];
+  int frame_start_at [FRAMES_MAX];
+  bit frame_overrun  [FRAMES_MAX];
+  bit frame_expected [FRAMES_MAX];  // must leave
+  bit frame_may_drop [FRAMES_MAX];  // may leave or not, cut by a soft reset
+  bit frame_hdr_err  [FRAMES_MAX];
+  bit frame_seen     [FRAMES_MAX];
 
-  int plan_frame    [CYCLES_MAX];
-  int plan_beat     [CYCLES_MAX];  // frame * 32 + beat, or -1
-  bit plan_loss     [CYCLES_MAX];
-  bit plan_no_sync  [CYCLES_MAX];
-  bit plan_srst     [CYCLES_MAX];
+  int plan_frame     [CYCLES_MAX];
+  int plan_beat      [CYCLES_MAX];  // frame * 32 + beat, or -1
+  bit plan_loss      [CYCLES_MAX];
+  bit plan_no_sync   [CYCLES_MAX];
+  bit plan_srst      [CYCLES_MAX];
   int cursor;
   int plan_end;
+  int spacing_before;
 
+  // A frame start less than FAST cycles after the one before is an overrun. The last beat comes at
+  // the end of the frame, as on the line. In a frame shorter than FAST, or after an overrun, the
+  // first beat comes as early as allowed, where it waits longest for a free buffer.
   function automatic void add_frame(int spacing, int beats_sent, bit expected);
     int id;
     int offsets[$];
     int pool[$];
     int pick;
+    int gap;
+    bit early;
     id = frames++;
     frame_block[id] = id % blocks;
     frame_start_at[id] = cursor;
-    frame_overrun[id] = 1'b0;
+    gap = (id > 0) ? cursor - frame_start_at[id-1] : FAST;
+    frame_overrun[id] = gap == spacing_before && gap < FAST;
+    early = spacing < FAST || frame_overrun[id];
+    spacing_before = spacing;
     frame_expected[id] = expected;
     frame_may_drop[id] = 1'b0;
     frame_hdr_err[id] = ($urandom_range(0, 4) == 0);
     frame_seen[id] = 1'b0;
     plan_frame[cursor] = id;
     // beats at random distinct offsets inside the frame
-    for (int k = 0; k < spacing - 1; k++) pool.push_back(k);
-    for (int b = 0; b < SD_BEATS; b++) begin
+    for (int k = early ? 1 : 0; k < spacing - 2; k++) pool.push_back(k);
+    if (early) offsets.push_back(0);
+    offsets.push_back(spacing - 2);
+    for (int b = offsets.size(); b < SD_BEATS; b++) begin
       pick = $urandom_range(0, pool.size() - 1);
       offsets.push_back(pool[pick]);
       pool.delete(pick);
@@ -143,7 +157,6 @@ module tb_msn_sd_decoder;
     for (int k = 0; k < count; k++) add_frame(PACE[frames%PACE_LEN], SD_BEATS, expected);
   endfunction
 
-  int overrun_frame;
   int loss_frame;
   int srst_at;
   int srst_cycles;
@@ -166,9 +179,14 @@ module tb_msn_sd_decoder;
     // overrun: the next frame start follows after 110 cycles
     add_paced(2, 1'b1);
     add_frame(OVERRUN_SPACING, SD_BEATS, 1'b1);
-    overrun_frame = frames;
     add_paced(8, 1'b1);
-    frame_overrun[overrun_frame] = 1'b1;
+
+    // sustained overrun: two decoded blocks at the minimum spacing hold the ticks back longest,
+    // then a burst at full line rate and a return to the minimum spacing
+    add_frame(FAST, SD_BEATS, 1'b1);
+    add_frame(FAST, SD_BEATS, 1'b1);
+    for (int k = 0; k < BURST_FRAMES; k++) add_frame(FULL[k%FULL_LEN], SD_BEATS, 1'b1);
+    for (int k = 0; k < 6; k++) add_frame(FAST, SD_BEATS, 1'b1);
 
     // loss inside a block, then a new lock
     add_paced(4, 1'b1);
@@ -248,6 +266,7 @@ module tb_msn_sd_decoder;
   int errors_shown;
   int checked_blocks;
   int overruns;
+  int overruns_expected;
   int lof_frames;
   int out_frame;
   int out_index;
@@ -266,7 +285,8 @@ module tb_msn_sd_decoder;
     rx_beat_t side;
     if (overrun) begin
       overruns++;
-      if (plan_frame[c] != overrun_frame) error("overrun at the wrong frame start");
+      if (plan_frame[c] < 0 || !frame_overrun[plan_frame[c]])
+        error("overrun at the wrong frame start");
     end
     if (lof_frame) lof_frames++;
     if (!out_valid) begin
@@ -372,7 +392,10 @@ module tb_msn_sd_decoder;
       if (frame_expected[f] && !frame_seen[f])
         error($sformatf("block of frame %0d did not leave", f));
     end
-    if (overruns != 1) error($sformatf("%0d overrun events, expected 1", overruns));
+    overruns_expected = 0;
+    for (int f = 0; f < frames; f++) overruns_expected += int'(frame_overrun[f]);
+    if (overruns != overruns_expected)
+      error($sformatf("%0d overrun events, expected %0d", overruns, overruns_expected));
     if (lof_frames == 0) error("no frame counted out of sync after the loss");
     if (uncorr_blocks == 0) error("no uncorrectable block checked");
 
