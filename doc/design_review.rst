@@ -6,7 +6,7 @@ requirements and the plan. They worked concrete cases through it and reported
 faults that they could show. A second reading of the plan found five more
 cases (R2 rows), and specifying the receive mode change found R3-1. A reading
 of the HD decoder once it was in the receive path found the R4 rows, and the
-DR-1 stress test found R5-1.
+DR-1 stress test found R5-1. A long burst at full SD line rate found R6-1.
 
 The table keeps each failing case, its severity, the fix now in the
 specification and the tests or runs that reach it. Where part of a case is
@@ -326,3 +326,24 @@ outside CI.
        third recording after a double. Assertion ``a_commit_unchanged``.
        Top level: ``dec_dr1_256_4``, ``dec_dr2_flight``, ``dec_dr2_same``
        at E = 64, not run yet with this rule.
+   * - R6-1
+     - An SD line at full rate for more than three frames (frame starts 102
+       or 103 cycles apart). Passed blocks kept the 112-cycle spacing of the
+       ticks, so each tick fell 9 or 10 cycles further behind. From the
+       fourth frame on a block found no free buffer at its first beat and
+       was not taken, so the client lost it with no mark, and the
+       specification did not say what happens.
+     - serious (blocks lost without a mark)
+     - A passed block runs no half-iteration, so the tick after its first
+       period may come 80 cycles after the one before. The hold-back then
+       stays within 20 cycles, every block finds a buffer, and every block,
+       decoded or passed, leaves 416 cycles after its frame start. The
+       specification states the earliest first and last beat of a block,
+       and assertions ``a_block_taken``, ``a_complete_at_tick``,
+       ``a_first_beat_late``, ``a_last_beat_late`` and
+       ``a_tick_after_old_reads`` check the schedule.
+     - ``tb_msn_sd_decoder`` (two decoded blocks, then 20 frames at 102 and
+       103 cycles with the earliest first beats, then six at 124 cycles,
+       every block and its latency against the model's decoded or hard
+       output). Top level: a burst of 20 full-rate frames against the
+       model, written from the specification.

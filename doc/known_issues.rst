@@ -252,13 +252,15 @@ Weaknesses
   assumes the deframer has delivered the last beat of the block by then
   (assertion ``a_complete_at_tick``). It held in every SD top-level test, at
   frame spacings of 124 and 126.7 cycles and in a burst at full line rate.
-* A burst of more than three frames at full SD line rate can lose blocks.
-  Each tick is then held back 9 cycles more than the one before, and once
-  the hold-back passes about 13 cycles plus the delay from a frame start to
-  the first beat of its block, a block finds no free buffer and is not
-  taken. The specification does not say what happens to such a block, and
-  the model keeps it. ``sd_overrun`` sends three frames at full rate, and
-  every block passes.
+* The SD decoder needs the first beat of a block no earlier than 9 cycles
+  after its frame start and the last no earlier than 64 (assertions
+  ``a_first_beat_late`` and ``a_last_beat_late``). The deframer delivers the
+  first beat 9 cycles after the frame start at the earliest, so it has no
+  spare cycle. In the worst case of a full-rate burst, two decoded blocks
+  followed by frame starts 102 cycles apart, the buffer of the block before
+  the previous one is free one cycle before that first beat, and two cycles
+  before it on a real line, where two consecutive frames never both take 102
+  cycles. The unit testbench sends its burst at that earliest first beat.
 * The decoder drops a block that is still arriving at a loss, and the
   aligner flags the loss while the deframer still holds the last beats of
   the block before it. ``msn_fec_sd`` therefore holds the loss and the fall of

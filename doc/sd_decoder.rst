@@ -294,8 +294,9 @@ Schedule
 --------
 
 The schedule (``msn_sd_dec_schedule``) ticks once per period, 24 cycles after
-each frame start and never less than 112 cycles after the previous tick. At a
-tick the block decoded as the new block becomes the old one, and the block
+each frame start and never less than 112 cycles after the previous tick, or
+80 cycles when the new block of the previous period was passed on undecoded.
+At a tick the block decoded as the new block becomes the old one, and the block
 that has completed becomes the new one. The six 16-cycle slots alternate
 between the two blocks:
 
@@ -348,20 +349,40 @@ period a block's half-iterations are 32 cycles apart, which leaves the 2-cycle
 turnaround with no gap, as worked out under "Engine count". The old block
 reads its buffer for the last time in slot 4, band k in phase 65 + k, and
 writes nothing back. A block fills its buffer two beats per band and at most
-one beat per cycle, so a block whose first beat comes in phase 66 or later
-fills the old block's buffer behind those reads. The buffer therefore counts
-as free from phase 66, that is 90 cycles after the frame start that opened the
-period. The old block's decode flag is kept apart in the schedule, because the
-new fill rewrites the block information of the buffer.
+one beat per cycle, and a beat is written a cycle after it arrives, so a block
+whose first beat comes in phase 65 or later fills the old block's buffer
+behind those reads. The buffer therefore counts as free from phase 65, that
+is 90 cycles after the frame start that opened the period. The old block's
+decode flag is kept apart in the schedule, because the new fill rewrites the
+block information of the buffer.
 
 The buffer roles are a fill buffer, a complete block waiting for its tick, the
-new block and the old block. A first beat takes the lowest free buffer, and a
-block that finds no free buffer is not taken. With frame starts 124 cycles or
-more apart this never happens. At full line rate (103 cycles per frame) each
-tick is held back by the 112-cycle rule 9 cycles more than the one before, so
-a long burst of full-rate frames loses blocks once the hold-back exceeds 13
-cycles plus the delay from a frame start to the first beat of its block. Blocks flagged as
-overrun keep their slots but do not enter the engines.
+new block and the old block. A first beat takes the lowest free buffer.
+
+A block flagged as overrun keeps its buffer and its two periods, so it leaves
+in order and at the normal time, but it issues only the 16 row reads of its
+last slot, which copy its hard bits to the output buffer. Nothing of it enters
+the engines or is written back. After a period whose new block was passed,
+the next tick therefore needs only the old block's last issue, in phase 79,
+and may come 80 cycles after the previous one.
+
+This keeps the decoder in step with a line at full rate, where frame starts
+are 102 or 103 cycles apart and every block after the first of a burst is
+passed. A tick is held back only behind a decoded new block, by 112 cycles
+minus the spacing of the next frame start, so at most 10 cycles after the
+first frame of a burst and 20 after the second. The tick after a passed block
+is on time again, because 80 cycles plus that hold-back stay within 102. The
+worst case for the buffers is two decoded blocks followed by frame starts
+102 cycles apart. The first beat of block n then needs the buffer of block
+n-3, which is free from cycle t(n-2) + 66 with t(n-2) at most f(n-1) + 44,
+that is from f(n) + 8. The first beat comes no earlier than f(n) + 9
+(assertion ``a_first_beat_late``), one cycle later. At the SD top the
+deframer delivers it 9 to 12 cycles after the frame start. Every first beat
+is taken (``a_block_taken``), and a block never completes while the one
+before it still waits for its tick (``a_complete_at_tick``), because its last
+beat comes at least 64 cycles after its frame start (``a_last_beat_late``) and
+the tick 44 cycles at most. Before a tick the old block has always finished
+its reads (``a_tick_after_old_reads``).
 
 Output buffer
 -------------
@@ -398,10 +419,13 @@ With t(n+1) = f(n+2) + 24 it equals f(n+2) + 129.
 The first term fixes the latency on a regular line. We chose 416 = 287 + 129,
 so the first term wins while two frames take at most 287 cycles, which
 covers every line from 124 to 143 cycles per frame, the 200 Gb/s pace with the
-jitter of its valid pattern, and the 9 cycles by which an overrun can hold a
-tick back. At 124 cycles per frame the first term has 39 cycles of margin.
-The output slot of block n is reused by block n+2, whose claim comes at least
-four periods after f(n), long after block n has left.
+jitter of its valid pattern, and a full-rate burst, where two frames take at
+least 204 cycles and a tick is held back by at most 20. At 124 cycles per
+frame the first term has 39 cycles of margin. The output slot of block n is
+reused by block n+2, whose claim comes at least 88 cycles after f(n+4), that
+is 496 cycles after f(n), when block n has left. Output blocks are at least
+102 cycles apart, so the 32 beats of a block leave 70 idle cycles before the
+next.
 
 The decoder adds 416 cycles after the frame start. The aligner delay ahead of
 it and the egress after it come on top, and the total must stay within three
@@ -500,16 +524,24 @@ beats at random cycles inside its frame, and the run contains:
   cycles);
 * a frame start 110 cycles after the one before, whose block must leave with
   its hard decisions, uncorrectable and with no corrections;
+* two frames 124 cycles apart, then 20 frames at full line rate (102 and 103
+  cycles) and six at 124 cycles, so 20 blocks are passed and the ticks are
+  held back by up to 19 cycles;
 * a loss 60 cycles into a frame whose block is cut, and a new lock 720 cycles
   later;
 * an RX soft reset of 16 cycles under traffic, with a frame start in the first
   cycle after it;
 * a loss at the end, so the last blocks leave on the flywheel.
 
-Every beat is compared with the model, with its sideband, header error flag and
-stamp. The counts are summed per block, and every block must leave exactly 416
-cycles after its frame start. Blocks whose output would end after the soft
-reset may leave or not, and every other block must leave once.
+The first beat of a block comes 9 cycles after its frame start in frames after
+an overrun or shorter than 124 cycles, and at a random later cycle otherwise,
+and the last beat comes at the end of the frame. Every beat is compared with
+the model's decoded block, or with the hard decisions where the frame start
+is an overrun, with its sideband, header error flag and stamp. The counts are
+summed per block, every overrun must be flagged in the cycle of its frame
+start, and every block must leave exactly 416 cycles after its frame start.
+Blocks whose output would end after the soft reset may leave or not, and
+every other block must leave once.
 
 .. list-table::
    :header-rows: 1
@@ -518,7 +550,8 @@ reset may leave or not, and every other block must leave once.
    * - Check
      - Result
    * - ``tb_msn_sd_decoder``, seeds 1 to 3
-     - pass, 58 blocks each (21 uncorrectable, one overrun), every latency 416 cycles
+     - pass, 86 blocks each (43 uncorrectable, 21 of them overruns), every
+       latency 416 cycles
    * - Verilator ``-Wall`` and slang lint of ``msn_sd_decoder`` and its units
        with ``rtl/msn_fec_sd.f``
      - clean for every unit, and for the whole decoder and the SD top with
