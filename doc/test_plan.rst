@@ -519,6 +519,20 @@ degrees.
    * - ``sd_overrun``
      - a burst at full line rate, ``CNT_SD_OVERRUN`` and the undecoded
        blocks marked uncorrectable
+   * - ``sd_overrun_long``, ``sd_overrun_long_clean``
+     - 20 frame starts at full line rate (102 or 103 cycles apart), then 24
+       frame periods at the 200 Gb/s pace, at 5.0 dB and noiseless. The
+       line speeds up right after the word holding a frame start
+       (``+burst_entry=start``, so two decoded blocks are followed by a frame
+       start 104 cycles later and the next tick is held back by 8 cycles) or
+       half way through a frame, and slows down half way through one. The
+       worst case of 102 cycles, a hold-back of 10, is left to the decoder
+       unit testbench, because the pace takes two cycles to change. Every block, passed or decoded, bit for bit with the
+       model with its ``o_rx_tuser`` marks, ``CNT_SD_OVERRUN`` and
+       ``CNT_UNCORR``, and the latency of every block fixed. No transmit
+       underrun and ``o_tx_tready`` never low. On the noiseless line every
+       client word taken arrives, and exactly the words of passed blocks are
+       marked
    * - ``sd_loss``
      - a three-sample slip, loss and relock with blocks in the decoder
    * - ``sd_srst``

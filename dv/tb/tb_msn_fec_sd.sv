@@ -228,6 +228,7 @@ module tb_msn_fec_sd
       "sd_loopback": test_loopback();
       "sd_lock": test_lock();
       "sd_overrun": test_overrun();
+      "sd_overrun_long": test_overrun_long();
       "sd_loss": test_loss();
       "sd_srst": test_srst();
       "sd_rst_por": test_rst_por();

@@ -265,6 +265,98 @@ task automatic test_overrun();
   result("overruns", $sformatf("%0d", overruns));
 endtask
 
+// TEST: SD_OVERRUN_LONG
+// +burst frame starts at full line rate, one every 102 or 103 cycles, then +frames frame periods
+// at the 200 Gb/s pace. With +burst_entry=start the line speeds up right after the word holding a
+// frame start, so two decoded blocks are followed by a frame start about 104 cycles later, which
+// holds the next tick back. With +burst_entry=middle it speeds up half way through a frame. The pace comes back half way through a frame, so the frame start after it comes about
+// 114 cycles after the one before and is an overrun as well. The model checks every block, mark
+// and counter and the fixed latency of every block, passed or decoded. On a noiseless line every
+// client word taken must also arrive, the words of passed blocks marked.
+task automatic pace_in_frame(int step, int period, longint from_sample);
+  longint deadline;
+  deadline = now() + frames_to_cycles(2.0);
+  while (tx_stream_bits < WORD_SAMPLES || tx_stream_bits % FRAME_SAMPLES < from_sample ||
+         tx_stream_bits % FRAME_SAMPLES >= from_sample + WORD_SAMPLES) begin
+    if (now() > deadline)
+      $fatal(1, "transmit stream did not reach sample %0d of a frame", from_sample);
+    @(posedge i_clk);
+  end
+  line.set_pace(step, period);
+endtask
+
+task automatic test_overrun_long();
+  int                     burst;
+  string                  entry;
+  longint                 burst_end;
+  longint                 deadline;
+  longint                 next_read;
+  logic            [31:0] irq;
+  logic            [31:0] value;
+  longint unsigned        overruns;
+  longint unsigned        blocks;
+  if (!$value$plusargs("burst=%d", burst)) burst = 20;
+  if (!$value$plusargs("burst_entry=%s", entry)) entry = "start";
+  if (entry != "start" && entry != "middle") $fatal(1, "+burst_entry=%s", entry);
+  loopback_start();
+  if (sink.check != SINK_NONE) sink.allow_loss = 1'b1;
+  run_frames(4.0);
+  snapshot();
+  read_counter(CNT_SD_OVERRUN, overruns);
+  if (overruns != 0) $fatal(1, "%0d overruns before the burst", overruns);
+
+  // burst, with LATENCY read about once a frame
+  pace_in_frame(1, 1, entry == "start" ? 0 : FRAME_SAMPLES / 2);
+  burst_end = tx_stream_bits + longint'(burst) * FRAME_SAMPLES;
+  deadline  = now() + longint'(burst + 2) * (FRAME_SAMPLES / WORD_SAMPLES + 1);
+  next_read = now();
+  while (tx_stream_bits < burst_end) begin
+    if (now() > deadline) $fatal(1, "%0d frames at full rate took too long", burst);
+    if (now() >= next_read) begin
+      reg_read(REG_LATENCY, value);
+      rx_dump.latency_read(value);
+      latency_reads++;
+      next_read = now() + 100;
+    end
+    @(posedge i_clk);
+  end
+  pace_in_frame(pace_step, pace_period, FRAME_SAMPLES / 2);
+  run_frames(real'(frames));
+  loopback_finish();
+
+  if (line.underruns != 0) $fatal(1, "%0d transmit underrun cycles", line.underruns);
+  if (client.ready_low_cycles != 0)
+    $fatal(1, "o_tx_tready low for %0d cycles around a full-rate burst", client.ready_low_cycles);
+  snapshot();
+  read_counter(CNT_SD_OVERRUN, overruns);
+  read_counter(CNT_RX_FRAMES, blocks);
+  reg_read(REG_IRQ_STATUS, irq);
+  if (overruns < longint'(burst) || !irq[IRQ_SD_OVERRUN])
+    $fatal(
+        1,
+        "CNT_SD_OVERRUN %0d and IRQ_STATUS 0x%08h after %0d frames at full rate",
+        overruns,
+        irq,
+        burst
+    );
+  if (sink.check != SINK_NONE) begin
+    if (sink.received != client.accepted || sink.skipped != sink.user_words || sink.user_words == 0)
+      $fatal(
+          1,
+          "%0d client words taken, %0d delivered, %0d marked, %0d passed over unmarked",
+          client.accepted,
+          sink.received,
+          sink.user_words,
+          sink.skipped
+      );
+  end
+  $display(
+      "sd_overrun_long: %0d overruns in a burst of %0d frames, %0d blocks output, %0d words marked",
+      overruns, burst, blocks, sink.user_words);
+  result("overruns", $sformatf("%0d", overruns));
+  result("marked_words", $sformatf("%0d", sink.user_words));
+endtask
+
 // TEST: SD_LOSS
 // A slip of three samples after a few frames moves every later alignment word, so the fifth bad
 // word is a loss of frame while blocks are still in the decoder, and the receiver relocks.
