@@ -10,10 +10,11 @@ does not fail the run.
 Not built or not run yet
 ------------------------
 
-* The SD build has no long run. Every SD top-level test runs on two seeds,
-  the second (``<name>_s2``) with another line offset and, for all but
-  ``sd_dec_4p35_s2``, ``sd_lock_s2`` and ``sd_tx_commit_edge_s2``, a
-  rotation of 180 degrees. The counter wrap at 2^64 is tested only in
+* The SD build has no long run. Every SD top-level test runs on two seeds.
+  The second (``<name>_s2``) also takes another line offset, and a rotation
+  of 180 degrees except in ``sd_regs_reset_s2`` and ``sd_dec_4p35_s2``.
+  ``sd_lock`` and ``sd_tx_commit_edge`` set their own line, so only their
+  seed changes. The counter wrap at 2^64 is tested only in
   ``tb_msn_perf_mon``.
 * ``sd_rx_prbs_commit`` switches ``PRBS_CHK_EN`` under traffic, but the
   specification places the change at a receive frame boundary and not at a
