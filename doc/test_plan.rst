@@ -483,7 +483,8 @@ receive line, and ``check_sd.py`` runs the SD receive model
 Every counter of the specification is compared at the end of a checked run.
 The receive counters come from the model. ``CNT_PRBS_ERR`` comes from a PRBS31
 checker model run over the model's client words when the checker was enabled
-before the dump began. ``CNT_TX_WORDS`` and ``CNT_TX_UNDERRUN`` must equal the
+before the dump began, and only over the words taken while it was on when the
+test records its changes of ``PRBS_CHK_EN``. ``CNT_TX_WORDS`` and ``CNT_TX_UNDERRUN`` must equal the
 words the client model handed over and the underrun cycles the line model saw,
 and ``CNT_TX_FRAMES`` must be at least the number of frame heads seen on the
 transmit line, because frames that the builder has started may not have
@@ -492,9 +493,9 @@ the decoder flywheel: a tick every ``max(112, f(L) - f(L-1))`` cycles from the
 tick of block L - 1, of which the first takes block L and every later one
 before the first frame start of the next lock counts.
 
-Every test also runs on a second seed as ``<name>_s2``, with another line
-offset and, where the test takes them from the line, a rotation of 180
-degrees.
+Every test also runs on a second seed as ``<name>_s2``, most of them with
+another line offset and a rotation of 180 degrees (the known issues list the
+exceptions).
 
 .. list-table::
    :header-rows: 1
