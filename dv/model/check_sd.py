@@ -289,6 +289,13 @@ def evaluate(res: rm.SdRxResult, got, end: dict, args, seed) -> tuple[list, list
             lines.append(f"event: {event}")
 
     problems, blocks = output_blocks(res, end, seed)
+    for event in res.events:
+        if event[0] == "overrun_open":
+            problems.append(mismatch(seed, f"line sample {event[1]}", "-",
+                                     "a frame spacing clear of the overrun limit of "
+                                     f"{rm.MIN_FRAME_CYCLES} cycles",
+                                     f"spacings {event[2]} between the words holding header "
+                                     "samples 0, 63 and 127"))
     frames = delivered[:blocks]
 
     word_problems, compared = compare_words(frames, got_cycles, got_words, got_users, seed)

@@ -244,10 +244,17 @@ class SdReceiver:
             fr.header_cycle = int(cycles[(position + mm.HDR_W - 1) // WORD_SAMPLES])
 
             # OVERRUN
-            if last_start is not None and cycle - last_start < MIN_FRAME_CYCLES:
-                fr.overrun = True
-                res.counters["sd_overrun"] += 1
-            last_start = cycle
+            # The spacing is taken between the words holding the first header samples. The
+            # specification gives the frame start only at the decoder, so a spacing that other
+            # words of the headers put on the other side of the limit leaves the outcome open.
+            if last_start is not None:
+                spacings = [cycle - last_start.cycle, fr.align_cycle - last_start.align_cycle,
+                            fr.header_cycle - last_start.header_cycle]
+                fr.overrun = spacings[0] < MIN_FRAME_CYCLES
+                res.counters["sd_overrun"] += int(fr.overrun)
+                if len({s < MIN_FRAME_CYCLES for s in spacings}) > 1:
+                    res.events.append(("overrun_open", position, tuple(spacings)))
+            last_start = fr
 
             # HEADER
             hbits = stream[position:position + mm.HDR_W]

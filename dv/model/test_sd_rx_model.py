@@ -126,6 +126,25 @@ def test_fast_frames_are_overruns_passed_on_undecoded():
             f.position + mm.HDR_W:f.position + rm.FRAME_SAMPLES]).reshape(mm.SD_N, mm.SD_N))
     assert res.counters["sd_overrun"] == 2
     assert not any(f.uncorrectable for f in res.delivered() if not f.overrun)
+    assert not any(e[0] == "overrun_open" for e in res.events)
+
+
+def test_spacing_at_the_overrun_limit_is_left_open():
+    # At offset 460 the alignment word of frame 2 straddles words 205 and 206. A gap of 21
+    # cycles after word 205 puts the first header word of frame 3 (word 308) 124 cycles after
+    # that of frame 2, but the words ending their alignment words only 102 cycles apart.
+    frames = sent_frames(5, seed=7)
+    words, _ = line(frames, 8, offset=460)
+    cycles = np.arange(len(words))
+    cycles[206:] += 21
+    res = rm.receive(words, cycles)
+    f3 = next(f for f in res.frames if f.position == 460 + 3 * rm.FRAME_SAMPLES)
+    assert (f3.cycle, f3.align_cycle) == (308 + 21, 308 + 21)
+    assert not f3.overrun
+    # frame 2 is open the other way round
+    assert [e for e in res.events if e[0] == "overrun_open"] == [
+        ("overrun_open", f3.position - rm.FRAME_SAMPLES, (102, 124, 124)),
+        ("overrun_open", f3.position, (124, 102, 102))]
 
 
 def test_slip_loses_frame_after_five_bad_words_and_relocks():
