@@ -523,12 +523,11 @@ exceptions).
    * - ``sd_overrun_long``, ``sd_overrun_long_clean``
      - 20 frame starts at full line rate (102 or 103 cycles apart), then 24
        frame periods at the 200 Gb/s pace, at 5.0 dB and noiseless. The
-       line speeds up right after the word holding a frame start
+       line speeds up from the word holding a frame start
        (``+burst_entry=start``, so two decoded blocks are followed by a frame
-       start 104 cycles later and the next tick is held back by 8 cycles) or
-       half way through a frame, and slows down half way through one. The
-       worst case of 102 cycles, a hold-back of 10, is left to the decoder
-       unit testbench, because the pace takes two cycles to change. Every block, passed or decoded, bit for bit with the
+       start 102 or 103 cycles later, which holds the next tick back by up to
+       10 cycles, the most a line can) or half way through a frame, and slows
+       down half way through one. Every block, passed or decoded, bit for bit with the
        model with its ``o_rx_tuser`` marks, ``CNT_SD_OVERRUN`` and
        ``CNT_UNCORR``, and the latency of every block fixed. No transmit
        underrun and ``o_tx_tready`` never low. On the noiseless line every

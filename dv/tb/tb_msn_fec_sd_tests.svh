@@ -267,9 +267,9 @@ endtask
 
 // TEST: SD_OVERRUN_LONG
 // +burst frame starts at full line rate, one every 102 or 103 cycles, then +frames frame periods
-// at the 200 Gb/s pace. With +burst_entry=start the line speeds up right after the word holding a
-// frame start, so two decoded blocks are followed by a frame start about 104 cycles later, which
-// holds the next tick back. With +burst_entry=middle it speeds up half way through a frame. The pace comes back half way through a frame, so the frame start after it comes about
+// at the 200 Gb/s pace. With +burst_entry=start the line speeds up from the word holding a frame
+// start, so two decoded blocks are followed by a frame start 102 or 103 cycles later, which holds
+// the next tick back the most. With +burst_entry=middle it speeds up half way through a frame. The pace comes back half way through a frame, so the frame start after it comes about
 // 114 cycles after the one before and is an overrun as well. The model checks every block, mark
 // and counter and the fixed latency of every block, passed or decoded. On a noiseless line every
 // client word taken must also arrive, the words of passed blocks marked.
@@ -306,7 +306,8 @@ task automatic test_overrun_long();
   if (overruns != 0) $fatal(1, "%0d overruns before the burst", overruns);
 
   // burst, with LATENCY read about once a frame
-  pace_in_frame(1, 1, entry == "start" ? 0 : FRAME_SAMPLES / 2);
+  // the word after the last one moved holds a frame start
+  pace_in_frame(1, 1, entry == "start" ? FRAME_SAMPLES - WORD_SAMPLES : FRAME_SAMPLES / 2);
   burst_end = tx_stream_bits + longint'(burst) * FRAME_SAMPLES;
   deadline  = now() + longint'(burst + 2) * (FRAME_SAMPLES / WORD_SAMPLES + 1);
   next_read = now();
