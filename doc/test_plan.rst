@@ -532,8 +532,9 @@ exceptions).
        ``CNT_UNCORR``, and the latency of every block fixed. No transmit
        underrun and ``o_tx_tready`` never low. On the noiseless line every
        client word taken arrives, and exactly the words of passed blocks are
-       marked. On the decoder from before the 80-cycle spacing, the decoder's
-       assertions stopped all four runs, and with assertions off
+       marked. On the decoder from before the 80-cycle spacing, a first form
+       of the test (its burst starting one word later) was stopped by the
+       decoder's assertions in all four runs, and with assertions off
        (``+verilator+noassert``) the noiseless run lost four blocks (180 words)
        without a mark, which both the testbench and the model reported
    * - ``sd_loss``
