@@ -198,12 +198,14 @@ module msn_sd_decoder
                    engine_valid == {SD_ENGINES{engine_out.valid && engine_out.decode}})
   else $error("engine output out of step with the issue pipeline");
 
-  // A buffer can be filled while the old block reads it for the last time, behind the reads.
+  // A buffer can be filled while the old block reads it for the last time, behind the reads. The
+  // band of the registered issue is read at the end of this cycle and the beat written at the end
+  // of the next, so the beat may fill that band.
   a_fill_behind_read :
   assert property (@(posedge i_clk) disable iff (!store_rst_n)
                    fill_valid && issue.valid && fill_buffer == issue.buffer |->
                    issue.half == sd_half_t'(LAST_HALF) && issue.half[0] &&
-                   sd_band_t'(fill_beat >> 1) < issue.band)
+                   sd_band_t'(fill_beat >> 1) <= issue.band)
   else $error("buffer %0d filled ahead of its reads", fill_buffer);
 
   a_fill_not_written :
