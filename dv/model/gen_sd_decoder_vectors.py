@@ -37,6 +37,8 @@ def main() -> None:
     ap.add_argument("--out", type=Path, required=True)
     ap.add_argument("--blocks", type=int, default=6, help="blocks per Eb/N0")
     ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("--burst", type=int, default=20, help="frames at full line rate in the "
+                    "schedule (frame start, passed, first output beat)")
     args = ap.parse_args()
 
     rng = np.random.default_rng(args.seed)
@@ -60,8 +62,12 @@ def main() -> None:
     missing = {"uncorrectable", "corrected"} - classes
     if missing:
         raise SystemExit(f"no block of class {', '.join(sorted(missing))}")
+    # a burst at full line rate between two stretches at the 200 Gb/s pace
+    plan = dm.schedule(dm.line_frame_starts([(6, *dm.PACE_200G), (args.burst, *dm.FULL_RATE),
+                                             (12, *dm.PACE_200G)]))
+    timing = [f"{t.start} {int(t.passed)} {t.output}" for t in plan if t.output is not None]
     for name, lines in (("soft.hex", soft), ("decoded.hex", decoded), ("hard.hex", hard),
-                        ("results.txt", results)):
+                        ("results.txt", results), ("schedule.txt", timing)):
         (args.out / name).write_text("\n".join(lines) + "\n")
     print(f"{len(results)} blocks written to {args.out}")
 

@@ -279,6 +279,86 @@ def decode_block(samples: np.ndarray, trace: list | None = None) -> BlockResult:
     return BlockResult(decision, ones, zeros, not block_clean(decision))
 
 
+# SCHEDULE
+# Cycles of the decoder's own frame starts, ticks and block output (specification, SD decoder,
+# Schedule, output and latency). Loss and reset are left to the receive model.
+TICK_DELAY = 24  # D_T, from the next frame start to the tick of a block
+SPACING_DECODED = 112  # after the tick of a decoded or missing block
+SPACING_PASSED = 80  # after the tick of a block passed on undecoded
+OVERRUN_SPACING = 124  # a closer frame start is an overrun
+OUTPUT_DELAY = 416  # from the frame start to the first output beat
+OUTPUT_AFTER_TICK = 105  # from the tick of the next block to the first output beat
+BEATS = N // 8
+
+
+@dataclass
+class BlockTiming:
+    start: int  # f(n)
+    passed: bool  # overrun, passed on undecoded
+    tick: int | None  # t(n), once the next frame start is known
+    output: int | None  # cycle of the first output beat
+
+
+FULL_RATE = (1, 1)  # line words per cycles
+PACE_200G = (285, 352)
+
+
+def line_frame_starts(segments) -> list[int]:
+    """Cycles of the line words holding the frame starts, each segment (frames, words, cycles)
+    paced from the word after the last frame start of the segment before, as the testbench
+    paces its line."""
+    frame_samples = mm.HDR_W + N * N
+    starts, cycle, credit, word, frame = [], 0, 0, 0, 0
+    for frames, step, period in segments:
+        for _ in range(frames):
+            first = frame * frame_samples // mm.SD_LINE_W
+            while word <= first:
+                credit += step
+                if credit >= period:
+                    credit -= period
+                    if word == first:
+                        starts.append(cycle)
+                    word += 1
+                cycle += 1
+            frame += 1
+    return starts
+
+
+def overruns(starts: list[int]) -> list[bool]:
+    """The first frame start after a reset is never an overrun."""
+    return [n > 0 and starts[n] - starts[n - 1] < OVERRUN_SPACING for n in range(len(starts))]
+
+
+def tick_times(starts: list[int], passed: list[bool], last_tick: int | None = None,
+               last_passed: bool = False) -> list[int]:
+    """t(n) = max(f(n+1) + D_T, t(n-1) + P(n-1)) for every block whose next frame start is
+    known. last_tick is the tick before block 0, if any, and last_passed tells whether its
+    block was passed."""
+    ticks = []
+    for n in range(len(starts) - 1):
+        tick = starts[n + 1] + TICK_DELAY
+        if last_tick is not None:
+            tick = max(tick, last_tick + (SPACING_PASSED if last_passed else SPACING_DECODED))
+        ticks.append(tick)
+        last_tick, last_passed = tick, passed[n]
+    return ticks
+
+
+def schedule(starts: list[int]) -> list[BlockTiming]:
+    """Frame starts after a reset on a line without loss: whether each block is decoded, its
+    tick and the cycle in which its first beat leaves, max(f(n) + 416, t(n+1) + 105)."""
+    passed = overruns(starts)
+    ticks = tick_times(starts, passed)
+    out = []
+    for n, start in enumerate(starts):
+        tick = ticks[n] if n < len(ticks) else None
+        output = None
+        if n + 1 < len(ticks):
+            output = max(start + OUTPUT_DELAY, ticks[n + 1] + OUTPUT_AFTER_TICK)
+        out.append(BlockTiming(start, passed[n], tick, output))
+    return out
+
+
 # ERROR RATES
 def measure(ebn0_db: float, blocks: int, seed: int) -> dict:
     rng = np.random.default_rng(seed)

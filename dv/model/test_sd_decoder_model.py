@@ -309,3 +309,46 @@ def test_line_packing():
     assert words[0, 3 * 5 + 2] == samples[5] >> 2
     assert words[1, 0] == samples[640] & 1
     assert np.array_equal(ch.line_bits_to_samples(words.ravel())[:1000], samples)
+
+
+# SCHEDULE
+FULL_RATE = dm.FULL_RATE
+PACE_200G = dm.PACE_200G
+
+
+def test_frame_starts_at_full_rate_and_at_the_200g_pace():
+    starts = dm.line_frame_starts([(10, *PACE_200G), (10, *FULL_RATE)])
+    assert 124 < min(np.diff(starts[:10])) and max(np.diff(starts[:10])) <= 128
+    assert set(np.diff(starts[9:])) == {102, 103}
+
+
+def test_first_frame_start_after_a_reset_is_never_an_overrun():
+    assert dm.overruns([0, 50, 180, 300]) == [False, True, False, True]
+
+
+def test_isolated_overrun_passes_one_block_and_keeps_the_latency():
+    starts = [0, 126, 253, 356, 483, 609, 736]
+    timing = dm.schedule(starts)
+    assert [t.passed for t in timing] == [False, False, False, True, False, False, False]
+    assert timing[2].tick == 253 + 103 + dm.TICK_DELAY + 9  # held back by the 112 cycles
+    assert all(t.output == t.start + dm.OUTPUT_DELAY for t in timing if t.output is not None)
+
+
+@pytest.mark.parametrize("burst", [3, 20, 40])
+def test_sustained_overrun_passes_every_later_block_at_the_fixed_latency(burst):
+    starts = dm.line_frame_starts([(6, *PACE_200G), (burst, *FULL_RATE), (24, *PACE_200G)])
+    timing = dm.schedule(starts)
+    passed = [t.passed for t in timing]
+    assert passed == [False] * 6 + [True] * burst + [False] * 24
+    outputs = [t.output for t in timing if t.output is not None]
+    assert len(outputs) == len(starts) - 2
+    assert all(t.output == t.start + dm.OUTPUT_DELAY for t in timing if t.output is not None)
+    assert max(t.tick - starts[n + 1] - dm.TICK_DELAY for n, t in enumerate(timing[:-1])) <= 20
+    assert min(np.diff(outputs)) - dm.BEATS >= 70
+
+
+def test_a_112_cycle_spacing_after_passed_blocks_would_fall_behind(monkeypatch):
+    starts = dm.line_frame_starts([(6, *PACE_200G), (20, *FULL_RATE), (24, *PACE_200G)])
+    monkeypatch.setattr(dm, "SPACING_PASSED", dm.SPACING_DECODED)
+    late = [t.output - t.start for t in dm.schedule(starts) if t.output is not None]
+    assert max(late) > dm.OUTPUT_DELAY + 100
