@@ -377,11 +377,13 @@ worst case for the buffers is two decoded blocks followed by frame starts
 n-3, which is free from cycle t(n-2) + 66 with t(n-2) at most f(n-1) + 44,
 that is from f(n) + 8. The first beat comes no earlier than f(n) + 9
 (assertion ``a_first_beat_late``), one cycle later. At the SD top the
-deframer delivers it 9 to 12 cycles after the frame start. Every first beat
+deframer delivers it 9 cycles after the frame start at the earliest, over
+every test of ``make top-sd``. Every first beat
 is taken (``a_block_taken``), and a block never completes while the one
 before it still waits for its tick (``a_complete_at_tick``), because its last
-beat comes at least 64 cycles after its frame start (``a_last_beat_late``) and
-the tick 44 cycles at most. Before a tick the old block has always finished
+beat comes at least 64 cycles after its frame start (``a_last_beat_late``),
+and the tick of the block before it at most 44 cycles after that frame start.
+Before a tick the old block has always finished
 its reads (``a_tick_after_old_reads``).
 
 Output buffer
@@ -520,6 +522,10 @@ model decodes every block at 6.0 and 4.5 dB and none at 3.5 dB, and the writer
 stops with an error when either class is missing. A block is sent as 32
 beats at random cycles inside its frame, and the run contains:
 
+* the frame starts of the model's schedule (``schedule``) from the reset on:
+  6 frames at the 200 Gb/s pace, 20 at full line rate and 12 at the pace,
+  where the model gives for every block whether it is passed and the cycle of
+  its first output beat;
 * 12 frames 124 cycles apart and 12 at the 200 Gb/s pace (127, 127 and 126
   cycles);
 * a frame start 110 cycles after the one before, whose block must leave with
@@ -539,7 +545,8 @@ and the last beat comes at the end of the frame. Every beat is compared with
 the model's decoded block, or with the hard decisions where the frame start
 is an overrun, with its sideband, header error flag and stamp. The counts are
 summed per block, every overrun must be flagged in the cycle of its frame
-start, and every block must leave exactly 416 cycles after its frame start.
+start, every block must leave exactly 416 cycles after its frame start, and
+the blocks of the model's schedule in the cycle the model gives.
 Blocks whose output would end after the soft reset may leave or not, and
 every other block must leave once.
 
@@ -550,8 +557,8 @@ every other block must leave once.
    * - Check
      - Result
    * - ``tb_msn_sd_decoder``, seeds 1 to 3
-     - pass, 86 blocks each (43 uncorrectable, 21 of them overruns), every
-       latency 416 cycles
+     - pass, 122 blocks each (69 uncorrectable, 41 of them overruns), every
+       latency 416 cycles and the model's in its schedule
    * - Verilator ``-Wall`` and slang lint of ``msn_sd_decoder`` and its units
        with ``rtl/msn_fec_sd.f``
      - clean for every unit, and for the whole decoder and the SD top with

@@ -4,8 +4,9 @@ module tb_msn_sd_decoder;
   import msn_sd_pkg::*;
 
   localparam int BLOCKS_MAX = 64;
-  localparam int FRAMES_MAX = 128;
-  localparam int CYCLES_MAX = 20000;
+  localparam int FRAMES_MAX = 192;
+  localparam int CYCLES_MAX = 26000;
+  localparam int SCHEDULE_MAX = 64;
   localparam int FIRST_BEAT = SD_FIRST_BEAT_MIN;  // frame start to the earliest beat of its block
   localparam int FAST = 124;
   localparam int OVERRUN_SPACING = 110;
@@ -65,19 +66,28 @@ module tb_msn_sd_decoder;
   );
 
   // VECTORS
-  logic [SD_SOFT_BEAT_W-1:0] soft_mem   [BLOCKS_MAX*SD_BEATS];
-  logic [        BEAT_W-1:0] decoded_mem[BLOCKS_MAX*SD_BEATS];
-  logic [        BEAT_W-1:0] hard_mem   [BLOCKS_MAX*SD_BEATS];
-  int                        exp_ones   [         BLOCKS_MAX];
-  int                        exp_zeros  [         BLOCKS_MAX];
-  int                        exp_uncorr [         BLOCKS_MAX];
+  logic [SD_SOFT_BEAT_W-1:0] soft_mem     [BLOCKS_MAX*SD_BEATS];
+  logic [        BEAT_W-1:0] decoded_mem  [BLOCKS_MAX*SD_BEATS];
+  logic [        BEAT_W-1:0] hard_mem     [BLOCKS_MAX*SD_BEATS];
+  int                        exp_ones     [         BLOCKS_MAX];
+  int                        exp_zeros    [         BLOCKS_MAX];
+  int                        exp_uncorr   [         BLOCKS_MAX];
   int                        blocks;
+
+  // model schedule of a line after a reset: frame start, passed, first output beat
+  int                        sched_start  [       SCHEDULE_MAX];
+  int                        sched_passed [       SCHEDULE_MAX];
+  int                        sched_out    [       SCHEDULE_MAX];
+  int                        sched_frames;
 
   task automatic load_vectors(string dir);
     int fd;
     int ones;
     int zeros;
     int bad;
+    int start;
+    int passed;
+    int out;
     $readmemh({dir, "/soft.hex"}, soft_mem);
     $readmemh({dir, "/decoded.hex"}, decoded_mem);
     $readmemh({dir, "/hard.hex"}, hard_mem);
@@ -94,6 +104,19 @@ module tb_msn_sd_decoder;
     end
     $fclose(fd);
     if (blocks == 0) $fatal(1, "no blocks in %s", dir);
+    fd = $fopen({dir, "/schedule.txt"}, "r");
+    if (fd == 0) $fatal(1, "no schedule in %s", dir);
+    sched_frames = 0;
+    while ($fscanf(
+        fd, "%d %d %d", start, passed, out
+    ) == 3 && sched_frames < SCHEDULE_MAX) begin
+      sched_start[sched_frames]  = start;
+      sched_passed[sched_frames] = passed;
+      sched_out[sched_frames]    = out;
+      sched_frames++;
+    end
+    $fclose(fd);
+    if (sched_frames < 2) $fatal(1, "no schedule in %s", dir);
   endtask
 
   // PLAN
@@ -105,6 +128,7 @@ module tb_msn_sd_decoder;
   bit frame_may_drop [FRAMES_MAX];  // may leave or not, cut by a soft reset
   bit frame_hdr_err  [FRAMES_MAX];
   bit frame_seen     [FRAMES_MAX];
+  int frame_out_at   [FRAMES_MAX];  // first output beat given by the model, or -1
 
   int plan_frame     [CYCLES_MAX];
   int plan_beat      [CYCLES_MAX];  // frame * 32 + beat, or -1
@@ -136,6 +160,7 @@ module tb_msn_sd_decoder;
     frame_may_drop[id] = 1'b0;
     frame_hdr_err[id] = ($urandom_range(0, 4) == 0);
     frame_seen[id] = 1'b0;
+    frame_out_at[id] = -1;
     plan_frame[cursor] = id;
     // beats at random distinct offsets inside the frame
     for (int k = early ? 1 : 0; k < spacing - 2; k++) pool.push_back(k);
@@ -171,6 +196,15 @@ module tb_msn_sd_decoder;
     end
     frames = 0;
     cursor = 20;
+
+    // the model's schedule from the reset on, with a full-rate burst, where every block must pass
+    // or be decoded and leave as the model says
+    for (int n = 0; n < sched_frames; n++) begin
+      add_frame((n + 1 < sched_frames) ? sched_start[n+1] - sched_start[n] : FAST, SD_BEATS, 1'b1);
+      if (frame_overrun[frames-1] != (sched_passed[n] != 0))
+        $fatal(1, "frame %0d: overrun differs from the model's schedule", frames - 1);
+      frame_out_at[frames-1] = frame_start_at[frames-1] + sched_out[n] - sched_start[n];
+    end
 
     // regular line at the minimum spacing, then at 200 Gb/s
     for (int k = 0; k < 12; k++) add_frame(FAST, SD_BEATS, 1'b1);
@@ -303,6 +337,13 @@ module tb_msn_sd_decoder;
         out_frame = -1;
       end else if (frame_seen[out_frame]) begin
         error($sformatf("block of frame %0d left twice", out_frame));
+      end else if (frame_out_at[out_frame] >= 0 && c != frame_out_at[out_frame]) begin
+        error($sformatf(
+              "frame %0d: output in cycle %0d, the model's schedule gives %0d",
+              out_frame,
+              c,
+              frame_out_at[out_frame]
+              ));
       end else if (c - frame_start_at[out_frame] != SD_OUT_AGE) begin
         error($sformatf(
               "frame %0d: latency %0d, expected %0d",
