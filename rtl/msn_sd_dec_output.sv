@@ -372,6 +372,19 @@ module msn_sd_dec_output
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    reading_r |-> used_r[read_slot_r] && checked_r[read_slot_r])
   else $error("output of a block before its check");
+
+  // A block passed on undecoded is marked on every beat and counts nothing.
+  logic out_pass_r;
+
+  always_ff @(posedge i_clk) begin
+    if (tag_r[3].valid) out_pass_r <= tag_r[3].pass;
+  end
+
+  a_passed_marked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_beat_valid && out_pass_r |->
+                   o_beat.uncorrectable && o_corr_ones == '0 && o_corr_zeros == '0)
+  else $error("passed block left unmarked or with counts");
 `endif
 
 endmodule
