@@ -650,7 +650,9 @@ The decoder receives a block as 32 beats of eight rows, in the beat format of
 the SD encoder, and passes it to the egress as 32 beats of hard decisions in
 the same row order. Let f(n) be the cycle in which ``i_frame_start`` flags the
 start of frame n at the decoder. Block n is the block that follows that frame
-start.
+start. In the SD build the frame start is the aligner's, flagged with the
+aligned word that holds the first sample of the frame, 5 cycles after the
+line word that holds it.
 
 The decoder keeps time in periods. Period n starts with a tick in cycle
 
@@ -758,8 +760,9 @@ Special cases:
   loss, so the blocks received before the loss are decoded and leave at their
   normal time. Every flywheel tick that finds no complete block raises
   ``o_lof_frame``, from the first block after a reset on. The next frame start
-  ends the flywheel. If no block is left in the decoder at that point, the
-  period timer starts afresh and the new blocks have the normal latency.
+  ends the flywheel, and a flywheel tick in the cycle of that frame start
+  still happens and counts. If no block is left in the decoder at that point,
+  the period timer starts afresh and the new blocks have the normal latency.
   Otherwise the spacing rule applies to the next tick.
 * Mode change. The SD build has a single mode, so the decoder never sees a
   mode change. It does not read ``mode`` and passes it on with the block.
