@@ -345,5 +345,7 @@ outside CI.
      - ``tb_msn_sd_decoder`` (two decoded blocks, then 20 frames at 102 and
        103 cycles with the earliest first beats, then six at 124 cycles,
        every block and its latency against the model's decoded or hard
-       output). Top level: a burst of 20 full-rate frames against the
-       model, written from the specification.
+       output, and the model's schedule of a burst). Top level:
+       ``sd_overrun_long`` and ``sd_overrun_long_clean`` on two seeds (20
+       frame starts at full rate, then 24 at the 200 Gb/s pace, every block,
+       mark and counter against the model).
