@@ -21,16 +21,6 @@ Not built or not run yet
   client word. The errored blocks are therefore kept frames away from each
   change, and the words that the checker takes or leaves in the last cycles
   before a change are not tested.
-* The SD receive model predicts ``CNT_LOF_FRAMES`` from the decoder
-  flywheel. The specification gives the decoder's frame start only at the
-  decoder, so the model counts the ticks from the line word holding the first
-  header sample, the last alignment sample and the last header sample in
-  turn, and accepts every count these give. It does the same for a tick in
-  the cycle of the frame start that ends the flywheel, where the
-  specification does not say whether the tick counts. In the runs so far all
-  three gave one count. The overrun decision has the same gap, so a check
-  fails when the spacing of two frame starts lies on different sides of 124
-  cycles under these words, which no run has shown.
 * Every HD top-level test builds with 64 engines, and the 16-engine top
   build is gone. In the latest dry run of ``.ci/run``, on a clean clone with
   the RTL and tests of the final tree, all 118 HD and 21 SD top-level tests

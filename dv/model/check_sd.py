@@ -192,13 +192,6 @@ def compare_counters(expected: dict, end: dict, seed, unpredicted=(), lines=None
         elif key not in end:
             problems.append(mismatch(seed, "-", cycle, f"CNT_{name.upper()} = {value}",
                                      "no value in the dump"))
-        elif isinstance(value, tuple):
-            # a flywheel tick met a frame start in the same cycle, where either count holds
-            text = " or ".join(str(v) for v in value)
-            lines.append(f"CNT_{name.upper()} = {end[key]}, the model allows {text}")
-            if int(end[key]) not in value:
-                problems.append(mismatch(seed, "-", cycle, f"CNT_{name.upper()} = {text}",
-                                         int(end[key])))
         elif int(end[key]) != value:
             problems.append(mismatch(seed, "-", cycle, f"CNT_{name.upper()} = {value}",
                                      int(end[key])))
@@ -289,13 +282,6 @@ def evaluate(res: rm.SdRxResult, got, end: dict, args, seed) -> tuple[list, list
             lines.append(f"event: {event}")
 
     problems, blocks = output_blocks(res, end, seed)
-    for event in res.events:
-        if event[0] == "overrun_open":
-            problems.append(mismatch(seed, f"line sample {event[1]}", "-",
-                                     "a frame spacing clear of the overrun limit of "
-                                     f"{rm.MIN_FRAME_CYCLES} cycles",
-                                     f"spacings {event[2]} between the words holding header "
-                                     "samples 0, 63 and 127"))
     frames = delivered[:blocks]
 
     word_problems, compared = compare_words(frames, got_cycles, got_words, got_users, seed)

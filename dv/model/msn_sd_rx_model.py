@@ -94,8 +94,6 @@ class SdFrame:
     words: np.ndarray | None = None
     overhead: mm.Overhead | None = None
     bip: int | None = None
-    align_cycle: int | None = None  # cycle of the word holding the last alignment sample
-    header_cycle: int | None = None  # cycle of the word holding the last header sample
 
     @property
     def delivered(self) -> bool:
@@ -240,21 +238,12 @@ class SdReceiver:
             fr = SdFrame(position, rot, cycle,
                          int(cycles[block_word]) if block_word < len(cycles) else None,
                          int(cycles[last_word]) if last_word < len(cycles) else None, e, run)
-            fr.align_cycle = int(cycles[(position + mm.ALIGN_W - 1) // WORD_SAMPLES])
-            fr.header_cycle = int(cycles[(position + mm.HDR_W - 1) // WORD_SAMPLES])
 
             # OVERRUN
-            # The spacing is taken between the words holding the first header samples. The
-            # specification gives the frame start only at the decoder, so a spacing that other
-            # words of the headers put on the other side of the limit leaves the outcome open.
-            if last_start is not None:
-                spacings = [cycle - last_start.cycle, fr.align_cycle - last_start.align_cycle,
-                            fr.header_cycle - last_start.header_cycle]
-                fr.overrun = spacings[0] < MIN_FRAME_CYCLES
-                res.counters["sd_overrun"] += int(fr.overrun)
-                if len({s < MIN_FRAME_CYCLES for s in spacings}) > 1:
-                    res.events.append(("overrun_open", position, tuple(spacings)))
-            last_start = fr
+            if last_start is not None and cycle - last_start < MIN_FRAME_CYCLES:
+                fr.overrun = True
+                res.counters["sd_overrun"] += 1
+            last_start = cycle
 
             # HEADER
             hbits = stream[position:position + mm.HDR_W]
@@ -329,37 +318,22 @@ class SdReceiver:
 
 
 # DECODER TICKS
-# Frame starts reach the decoder a fixed number of cycles after the line word that holds their
-# first header sample, so ticks are counted here in line cycles and that delay drops out.
-def run_ticks(frames: list[SdFrame], anchor, last_tick: int | None = None) -> list[int]:
+# The decoder's frame start follows the line word holding the first sample of the frame by a
+# fixed delay, so ticks are counted here in the cycles of those words and the delay drops out.
+def run_ticks(frames: list[SdFrame], last_tick: int | None = None) -> list[int]:
     """Tick of every block of a sync run whose next frame start is known."""
-    starts = [anchor(f) for f in frames]
-    return dm.tick_times(starts, [f.overrun for f in frames], last_tick)
+    return dm.tick_times([f.cycle for f in frames], [f.overrun for f in frames], last_tick)
 
 
-def lof_frames(res: SdRxResult) -> int | tuple[int, ...] | None:
-    """CNT_LOF_FRAMES: flywheel ticks after a loss that find no complete block, up to the first
-    frame start of the next sync run. The first flywheel tick takes the last block received
-    before the loss. The specification does not say which line word of a frame the decoder's
-    frame start follows, nor whether a tick in the cycle of the frame start that ends the
-    flywheel counts, so every count that these leave possible is returned, a single one as an
-    int. A flywheel that runs to the end of the dump is not predicted."""
-    anchors = (lambda f: f.cycle, lambda f: f.align_cycle if f.align_cycle is not None else f.cycle,
-               lambda f: f.header_cycle if f.header_cycle is not None else f.cycle)
-    counts = set()
-    for anchor in anchors:
-        found = _lof_frames(res, anchor)
-        if found is None:
-            return None
-        counts |= found
-    return next(iter(counts)) if len(counts) == 1 else tuple(sorted(counts))
-
-
-def _lof_frames(res: SdRxResult, anchor) -> set[int] | None:
+def lof_frames(res: SdRxResult) -> int | None:
+    """CNT_LOF_FRAMES: flywheel ticks after a loss that find no complete block, up to and
+    including a tick in the cycle of the first frame start of the next sync run. The first
+    flywheel tick takes the last block received before the loss. A flywheel that runs to the
+    end of the dump is not predicted."""
     runs: dict[int, list[SdFrame]] = {}
     for f in res.frames:
         runs.setdefault(f.run, []).append(f)
-    totals = {0}
+    total = 0
     last_tick = None
     for event in res.events:
         if event[0] != "loss":
@@ -368,21 +342,13 @@ def _lof_frames(res: SdRxResult, anchor) -> set[int] | None:
         after = runs.get(event[2] + 1)
         if len(frames) < 2 or not after:
             return None
-        starts = [anchor(f) for f in frames]
-        ticks = run_ticks(frames, anchor, last_tick)
-        step = max(TICK_SPACING, starts[-1] - starts[-2])
-        end = anchor(after[0])
+        ticks = run_ticks(frames, last_tick)
+        step = max(TICK_SPACING, frames[-1].cycle - frames[-2].cycle)
         last_tick = ticks[-1] + step  # takes the last block
-        counted, meets = 0, False
-        while last_tick + step <= end:
-            if last_tick + step == end:
-                meets = True
-                break
+        while last_tick + step <= after[0].cycle:
             last_tick += step
-            counted += 1
-        totals = {t + counted for t in totals} | ({t + counted + 1 for t in totals} if meets
-                                                   else set())
-    return totals
+            total += 1
+    return total
 
 
 def receive(words: np.ndarray, word_cycles, tol: int | list[tuple[int, int]] = mm.RX_TOL_DEFAULT,

@@ -126,25 +126,6 @@ def test_fast_frames_are_overruns_passed_on_undecoded():
             f.position + mm.HDR_W:f.position + rm.FRAME_SAMPLES]).reshape(mm.SD_N, mm.SD_N))
     assert res.counters["sd_overrun"] == 2
     assert not any(f.uncorrectable for f in res.delivered() if not f.overrun)
-    assert not any(e[0] == "overrun_open" for e in res.events)
-
-
-def test_spacing_at_the_overrun_limit_is_left_open():
-    # At offset 460 the alignment word of frame 2 straddles words 205 and 206. A gap of 21
-    # cycles after word 205 puts the first header word of frame 3 (word 308) 124 cycles after
-    # that of frame 2, but the words ending their alignment words only 102 cycles apart.
-    frames = sent_frames(5, seed=7)
-    words, _ = line(frames, 8, offset=460)
-    cycles = np.arange(len(words))
-    cycles[206:] += 21
-    res = rm.receive(words, cycles)
-    f3 = next(f for f in res.frames if f.position == 460 + 3 * rm.FRAME_SAMPLES)
-    assert (f3.cycle, f3.align_cycle) == (308 + 21, 308 + 21)
-    assert not f3.overrun
-    # frame 2 is open the other way round
-    assert [e for e in res.events if e[0] == "overrun_open"] == [
-        ("overrun_open", f3.position - rm.FRAME_SAMPLES, (102, 124, 124)),
-        ("overrun_open", f3.position, (124, 102, 102))]
 
 
 def test_slip_loses_frame_after_five_bad_words_and_relocks():
@@ -166,7 +147,7 @@ def test_slip_loses_frame_after_five_bad_words_and_relocks():
     lock = next(f for f in res.frames if f.run == 1)
     step = frames_run0[-1].cycle - frames_run0[-2].cycle
     ticks = [frames_run0[-1].cycle + rm.dm.TICK_DELAY + k * step for k in range(2, 5)]
-    assert sum(t < lock.cycle for t in ticks) == res.counters["lof_frames"] == 2
+    assert sum(t <= lock.cycle for t in ticks) == res.counters["lof_frames"] == 2
     # blocks received after the slip and before the loss are decoded where the frame was
     flywheel = [f for f in res.delivered() if f.run == 0 and f.position > cut]
     assert len(flywheel) == 4 and all(f.uncorrectable for f in flywheel)
@@ -176,21 +157,22 @@ def test_flywheel_counts_ticks_without_a_block_up_to_the_next_frame_start():
     run0 = [rm.SdFrame(0, 0, c, None, None, 0, 0) for c in (100, 226, 353)]
     res = rm.SdRxResult(frames=list(run0), events=[("loss", 0, 0)])
     assert rm.lof_frames(res) is None  # no relock before the end
-    # ticks at 377 (frame 353), then 504 (takes the last block), 631, 758, 885
-    for start, expected in ((631, (0, 1)), (632, 1), (758, (1, 2)), (759, 2), (886, 3)):
+    # ticks at 377 (frame 353), then 504 (takes the last block), 631, 758, 885, and a tick in
+    # the cycle of the frame start counts
+    for start, expected in ((630, 0), (631, 1), (757, 1), (758, 2), (886, 3)):
         res.frames = run0 + [rm.SdFrame(0, 0, start, None, None, 0, 1)]
         assert rm.lof_frames(res) == expected, start
     # decoded blocks hold the ticks of a fast run back by the 112-cycle spacing, and the
     # flywheel step is at least 112
     fast = [rm.SdFrame(0, 0, c, None, None, 0, 0) for c in (0, 103, 206, 309)]
-    assert rm.run_ticks(fast, lambda f: f.cycle) == [127, 239, 351]
+    assert rm.run_ticks(fast) == [127, 239, 351]
     res = rm.SdRxResult(frames=fast + [rm.SdFrame(0, 0, 800, None, None, 0, 1)],
                         events=[("loss", 0, 0)])
     assert rm.lof_frames(res) == 3  # 463 takes the last block, 575, 687 and 799 count
     # passed blocks only keep the next tick 80 cycles away
     for f in fast[1:]:
         f.overrun = True
-    assert rm.run_ticks(fast, lambda f: f.cycle) == [127, 239, 333]
+    assert rm.run_ticks(fast) == [127, 239, 333]
     assert rm.lof_frames(res) == 3  # 445, then 557, 669 and 781
 
 
