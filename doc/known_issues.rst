@@ -10,15 +10,17 @@ does not fail the run.
 Not built or not run yet
 ------------------------
 
-* The SD top-level tests run on one seed each, and the SD build has no long
-  run. Receive commits under traffic are tested in ``sd_rx_cfg_traffic``
-  through ``TOL``, the only receive field besides ``PRBS_CHK_EN`` that has an
-  effect in the SD build. A change of ``PRBS_CHK_EN`` under traffic is not
-  tested.
-* The SD receive model does not predict ``CNT_LOF_FRAMES`` after a loss of
-  frame, so ``sd_loss``, ``sd_tx_srst``, ``sd_tx_commit_frame`` and
-  ``sd_rx_cfg_traffic`` leave it unchecked. The counter wrap at 2^64 is tested
-  only in ``tb_msn_perf_mon``.
+* The SD build has no long run. Every SD top-level test runs on two seeds.
+  The second (``<name>_s2``) also takes another line offset, and a rotation
+  of 180 degrees except in ``sd_regs_reset_s2`` and ``sd_dec_4p35_s2``.
+  ``sd_lock`` and ``sd_tx_commit_edge`` set their own line, so only their
+  seed changes. The counter wrap at 2^64 is tested only in
+  ``tb_msn_perf_mon``.
+* ``sd_rx_prbs_commit`` switches ``PRBS_CHK_EN`` under traffic, but the
+  specification places the change at a receive frame boundary and not at a
+  client word. The errored blocks are therefore kept frames away from each
+  change, and the words that the checker takes or leaves in the last cycles
+  before a change are not tested.
 * Every HD top-level test builds with 64 engines, and the 16-engine top
   build is gone. In the latest dry run of ``.ci/run``, on a clean clone with
   the RTL and tests of the final tree, all 118 HD and 21 SD top-level tests
@@ -256,13 +258,15 @@ Weaknesses
   assumes the deframer has delivered the last beat of the block by then
   (assertion ``a_complete_at_tick``). It held in every SD top-level test, at
   frame spacings of 124 and 126.7 cycles and in a burst at full line rate.
-* A burst of more than three frames at full SD line rate can lose blocks.
-  Each tick is then held back 9 cycles more than the one before, and once
-  the hold-back passes about 13 cycles plus the delay from a frame start to
-  the first beat of its block, a block finds no free buffer and is not
-  taken. The specification does not say what happens to such a block, and
-  the model keeps it. ``sd_overrun`` sends three frames at full rate, and
-  every block passes.
+* The SD decoder needs the first beat of a block no earlier than 9 cycles
+  after its frame start and the last no earlier than 64 (assertions
+  ``a_first_beat_late`` and ``a_last_beat_late``). The deframer delivers the
+  first beat 9 cycles after the frame start at the earliest, so it has no
+  spare cycle. In the worst case of a full-rate burst, two decoded blocks
+  followed by frame starts 102 cycles apart, the buffer of the block before
+  the previous one is free one cycle before that first beat, and two cycles
+  before it on a real line, where two consecutive frames never both take 102
+  cycles. The unit testbench sends its burst at that earliest first beat.
 * The decoder drops a block that is still arriving at a loss, and the
   aligner flags the loss while the deframer still holds the last beats of
   the block before it. ``msn_fec_sd`` therefore holds the loss and the fall of

@@ -513,11 +513,21 @@ receive line, and ``check_sd.py`` runs the SD receive model
 Every counter of the specification is compared at the end of a checked run.
 The receive counters come from the model. ``CNT_PRBS_ERR`` comes from a PRBS31
 checker model run over the model's client words when the checker was enabled
-before the dump began. ``CNT_TX_WORDS`` and ``CNT_TX_UNDERRUN`` must equal the
+before the dump began, and only over the words taken while it was on when the
+test records its changes of ``PRBS_CHK_EN``. ``CNT_TX_WORDS`` and ``CNT_TX_UNDERRUN`` must equal the
 words the client model handed over and the underrun cycles the line model saw,
 and ``CNT_TX_FRAMES`` must be at least the number of frame heads seen on the
 transmit line, because frames that the builder has started may not have
-reached the line yet. ``CNT_LOF_FRAMES`` is not predicted after a loss.
+reached the line yet. After a loss the model counts ``CNT_LOF_FRAMES`` from
+the decoder flywheel: a tick every ``max(112, f(L) - f(L-1))`` cycles from the
+tick of block L - 1, of which the first takes block L and every later one up
+to the cycle of the first frame start of the next lock counts. Ticks are
+counted in the cycles of the line words holding the first samples of the
+frames, which the decoder's frame starts follow by a fixed delay.
+
+Every test also runs on a second seed as ``<name>_s2``, most of them with
+another line offset and a rotation of 180 degrees (the known issues list the
+exceptions).
 
 .. list-table::
    :header-rows: 1
@@ -542,6 +552,23 @@ reached the line yet. ``CNT_LOF_FRAMES`` is not predicted after a loss.
    * - ``sd_overrun``
      - a burst at full line rate, ``CNT_SD_OVERRUN`` and the undecoded
        blocks marked uncorrectable
+   * - ``sd_overrun_long``, ``sd_overrun_long_clean``
+     - 20 frame starts at full line rate (102 or 103 cycles apart), then 24
+       frame periods at the 200 Gb/s pace, at 5.0 dB and noiseless. The
+       line speeds up from the word holding a frame start
+       (``+burst_entry=start``, so two decoded blocks are followed by a frame
+       start 102 or 103 cycles later, which holds the next tick back by up to
+       10 cycles, the most a line can) or half way through a frame, and slows
+       down half way through one. Every block, passed or decoded, bit for bit with the
+       model with its ``o_rx_tuser`` marks, ``CNT_SD_OVERRUN`` and
+       ``CNT_UNCORR``, and the latency of every block fixed. No transmit
+       underrun and ``o_tx_tready`` never low. On the noiseless line every
+       client word taken arrives, and exactly the words of passed blocks are
+       marked. On the decoder from before the 80-cycle spacing, a first form
+       of the test (its burst starting one word later) was stopped by the
+       decoder's assertions in all four runs, and with assertions off
+       (``+verilator+noassert``) the noiseless run lost four blocks (180 words)
+       without a mark, which both the testbench and the model reported
    * - ``sd_loss``
      - a three-sample slip, loss and relock with blocks in the decoder
    * - ``sd_srst``
@@ -621,6 +648,18 @@ reached the line yet. ``CNT_LOF_FRAMES`` is not predicted after a loss.
        write after the commit reaches the boundary, and a shadow out of range
        by then is rejected there. The model follows the same tolerances and
        checks every word and counter after the release
+   * - ``sd_rx_prbs_commit``
+     - ``PRBS_CHK_EN`` switched through the receive shadow set under PRBS31
+       traffic on a noiseless line, with two blocks of weight-36 codewords in
+       each phase. A commit that keeps the bit set, and a commit that clears
+       it followed by a shadow write that sets it again before the boundary,
+       leave ``PRBS_LOCK`` set throughout. Cleared, the lock falls without
+       ``PRBS_LOSS`` and the errors are not counted. Set again, the checker
+       loads, locks and counts. Then it is cleared and set in consecutive
+       frames. ``CNT_PRBS_ERR`` must equal the testbench reference after each
+       phase, and the model counts the client words of every phase the
+       checker was on, with each change placed anywhere between its commit
+       and its apply, and requires the same count at both ends
 
 Long run
 --------

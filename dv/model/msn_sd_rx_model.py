@@ -13,7 +13,8 @@ WORD_SAMPLES = mm.SD_LINE_W
 WORD_BITS = WORD_SAMPLES * ch.SAMPLE_W
 FRAME_SAMPLES = mm.HDR_W + mm.SD_N * mm.SD_N
 BLOCK_SAMPLES = mm.SD_N * mm.SD_N
-MIN_FRAME_CYCLES = 124
+MIN_FRAME_CYCLES = dm.OVERRUN_SPACING
+TICK_SPACING = dm.SPACING_DECODED  # least flywheel step
 PRBS_LOSS_RUN = 64  # errored words in a row that make the checker load again
 SIGN = 1 << (ch.SAMPLE_W - 1)
 ROTATIONS = (0, 180)
@@ -227,7 +228,7 @@ class SdReceiver:
             first = False
             if bad == mm.LOSS_BAD_WORDS:
                 res.counters["lof"] += 1
-                res.events.append(("loss", position))
+                res.events.append(("loss", position, run))
                 return position
             if position + mm.HDR_W > total:
                 break
@@ -313,8 +314,41 @@ class SdReceiver:
     @staticmethod
     def _finish(res: SdRxResult) -> None:
         res.counters.update(res.prefix_counters(len(res.delivered())))
-        if res.counters["lof"]:
-            res.counters["lof_frames"] = None
+        res.counters["lof_frames"] = lof_frames(res)
+
+
+# DECODER TICKS
+# The decoder's frame start follows the line word holding the first sample of the frame by a
+# fixed delay, so ticks are counted here in the cycles of those words and the delay drops out.
+def run_ticks(frames: list[SdFrame], last_tick: int | None = None) -> list[int]:
+    """Tick of every block of a sync run whose next frame start is known."""
+    return dm.tick_times([f.cycle for f in frames], [f.overrun for f in frames], last_tick)
+
+
+def lof_frames(res: SdRxResult) -> int | None:
+    """CNT_LOF_FRAMES: flywheel ticks after a loss that find no complete block, up to and
+    including a tick in the cycle of the first frame start of the next sync run. The first
+    flywheel tick takes the last block received before the loss. A flywheel that runs to the
+    end of the dump is not predicted."""
+    runs: dict[int, list[SdFrame]] = {}
+    for f in res.frames:
+        runs.setdefault(f.run, []).append(f)
+    total = 0
+    last_tick = None
+    for event in res.events:
+        if event[0] != "loss":
+            continue
+        frames = runs.get(event[2], [])
+        after = runs.get(event[2] + 1)
+        if len(frames) < 2 or not after:
+            return None
+        ticks = run_ticks(frames, last_tick)
+        step = max(TICK_SPACING, frames[-1].cycle - frames[-2].cycle)
+        last_tick = ticks[-1] + step  # takes the last block
+        while last_tick + step <= after[0].cycle:
+            last_tick += step
+            total += 1
+    return total
 
 
 def receive(words: np.ndarray, word_cycles, tol: int | list[tuple[int, int]] = mm.RX_TOL_DEFAULT,

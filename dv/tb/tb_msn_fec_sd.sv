@@ -228,6 +228,7 @@ module tb_msn_fec_sd
       "sd_loopback": test_loopback();
       "sd_lock": test_lock();
       "sd_overrun": test_overrun();
+      "sd_overrun_long": test_overrun_long();
       "sd_loss": test_loss();
       "sd_srst": test_srst();
       "sd_rst_por": test_rst_por();
@@ -240,6 +241,7 @@ module tb_msn_fec_sd
       "sd_tx_commit_frame": test_tx_commit_frame();
       "sd_rx_cfg_traffic": test_rx_cfg_traffic();
       "sd_tx_commit_edge": test_tx_commit_edge();
+      "sd_rx_prbs_commit": test_rx_prbs_commit();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -4,13 +4,17 @@ module tb_msn_sd_decoder;
   import msn_sd_pkg::*;
 
   localparam int BLOCKS_MAX = 64;
-  localparam int FRAMES_MAX = 128;
-  localparam int CYCLES_MAX = 16000;
-  localparam int FIRST_BEAT = 10;  // frame start to the earliest beat of its block
+  localparam int FRAMES_MAX = 192;
+  localparam int CYCLES_MAX = 26000;
+  localparam int SCHEDULE_MAX = 64;
+  localparam int FIRST_BEAT = SD_FIRST_BEAT_MIN;  // frame start to the earliest beat of its block
   localparam int FAST = 124;
   localparam int OVERRUN_SPACING = 110;
   localparam int PACE_LEN = 3;
   localparam int PACE[PACE_LEN] = '{127, 127, 126};  // 126.7 cycles per frame
+  localparam int FULL_LEN = 5;
+  localparam int FULL[FULL_LEN] = '{102, 103, 102, 103, 103};  // full line rate, 102.6 cycles
+  localparam int BURST_FRAMES = 20;
 
   // CLOCK AND DUT
   logic clk = 1'b0;
@@ -62,19 +66,28 @@ module tb_msn_sd_decoder;
   );
 
   // VECTORS
-  logic [SD_SOFT_BEAT_W-1:0] soft_mem   [BLOCKS_MAX*SD_BEATS];
-  logic [        BEAT_W-1:0] decoded_mem[BLOCKS_MAX*SD_BEATS];
-  logic [        BEAT_W-1:0] hard_mem   [BLOCKS_MAX*SD_BEATS];
-  int                        exp_ones   [         BLOCKS_MAX];
-  int                        exp_zeros  [         BLOCKS_MAX];
-  int                        exp_uncorr [         BLOCKS_MAX];
+  logic [SD_SOFT_BEAT_W-1:0] soft_mem     [BLOCKS_MAX*SD_BEATS];
+  logic [        BEAT_W-1:0] decoded_mem  [BLOCKS_MAX*SD_BEATS];
+  logic [        BEAT_W-1:0] hard_mem     [BLOCKS_MAX*SD_BEATS];
+  int                        exp_ones     [         BLOCKS_MAX];
+  int                        exp_zeros    [         BLOCKS_MAX];
+  int                        exp_uncorr   [         BLOCKS_MAX];
   int                        blocks;
+
+  // model schedule of a line after a reset: frame start, passed, first output beat
+  int                        sched_start  [       SCHEDULE_MAX];
+  int                        sched_passed [       SCHEDULE_MAX];
+  int                        sched_out    [       SCHEDULE_MAX];
+  int                        sched_frames;
 
   task automatic load_vectors(string dir);
     int fd;
     int ones;
     int zeros;
     int bad;
+    int start;
+    int passed;
+    int out;
     $readmemh({dir, "/soft.hex"}, soft_mem);
     $readmemh({dir, "/decoded.hex"}, decoded_mem);
     $readmemh({dir, "/hard.hex"}, hard_mem);
@@ -91,43 +104,69 @@ module tb_msn_sd_decoder;
     end
     $fclose(fd);
     if (blocks == 0) $fatal(1, "no blocks in %s", dir);
+    fd = $fopen({dir, "/schedule.txt"}, "r");
+    if (fd == 0) $fatal(1, "no schedule in %s", dir);
+    sched_frames = 0;
+    while ($fscanf(
+        fd, "%d %d %d", start, passed, out
+    ) == 3 && sched_frames < SCHEDULE_MAX) begin
+      sched_start[sched_frames]  = start;
+      sched_passed[sched_frames] = passed;
+      sched_out[sched_frames]    = out;
+      sched_frames++;
+    end
+    $fclose(fd);
+    if (sched_frames < 2) $fatal(1, "no schedule in %s", dir);
   endtask
 
   // PLAN
   int frames;
-  int frame_block   [FRAMES_MAX];
-  int frame_start_at[FRAMES_MAX];
-  bit frame_overrun [FRAMES_MAX];
-  bit frame_expected[FRAMES_MAX];  // must leave
-  bit frame_may_drop[FRAMES_MAX];  // may leave or not, cut by a soft reset
-  bit frame_hdr_err [FRAMES_MAX];
-  bit frame_seen    [FRAMES_MAX];
+  int frame_block    [FRAMES_MAX];
+  int frame_start_at [FRAMES_MAX];
+  bit frame_overrun  [FRAMES_MAX];
+  bit frame_expected [FRAMES_MAX];  // must leave
+  bit frame_may_drop [FRAMES_MAX];  // may leave or not, cut by a soft reset
+  bit frame_hdr_err  [FRAMES_MAX];
+  bit frame_seen     [FRAMES_MAX];
+  int frame_out_at   [FRAMES_MAX];  // first output beat given by the model, or -1
 
-  int plan_frame    [CYCLES_MAX];
-  int plan_beat     [CYCLES_MAX];  // frame * 32 + beat, or -1
-  bit plan_loss     [CYCLES_MAX];
-  bit plan_no_sync  [CYCLES_MAX];
-  bit plan_srst     [CYCLES_MAX];
+  int plan_frame     [CYCLES_MAX];
+  int plan_beat      [CYCLES_MAX];  // frame * 32 + beat, or -1
+  bit plan_loss      [CYCLES_MAX];
+  bit plan_no_sync   [CYCLES_MAX];
+  bit plan_srst      [CYCLES_MAX];
   int cursor;
   int plan_end;
+  int spacing_before;
 
+  // A frame start less than FAST cycles after the one before is an overrun. The last beat comes at
+  // the end of the frame, as on the line. In a frame shorter than FAST, or after an overrun, the
+  // first beat comes as early as allowed, where it waits longest for a free buffer.
   function automatic void add_frame(int spacing, int beats_sent, bit expected);
     int id;
     int offsets[$];
     int pool[$];
     int pick;
+    int gap;
+    bit early;
     id = frames++;
     frame_block[id] = id % blocks;
     frame_start_at[id] = cursor;
-    frame_overrun[id] = 1'b0;
+    gap = (id > 0) ? cursor - frame_start_at[id-1] : FAST;
+    frame_overrun[id] = gap == spacing_before && gap < FAST;
+    early = spacing < FAST || frame_overrun[id];
+    spacing_before = spacing;
     frame_expected[id] = expected;
     frame_may_drop[id] = 1'b0;
     frame_hdr_err[id] = ($urandom_range(0, 4) == 0);
     frame_seen[id] = 1'b0;
+    frame_out_at[id] = -1;
     plan_frame[cursor] = id;
     // beats at random distinct offsets inside the frame
-    for (int k = 0; k < spacing - 1; k++) pool.push_back(k);
-    for (int b = 0; b < SD_BEATS; b++) begin
+    for (int k = early ? 1 : 0; k < spacing - 2; k++) pool.push_back(k);
+    if (early) offsets.push_back(0);
+    offsets.push_back(spacing - 2);
+    for (int b = offsets.size(); b < SD_BEATS; b++) begin
       pick = $urandom_range(0, pool.size() - 1);
       offsets.push_back(pool[pick]);
       pool.delete(pick);
@@ -143,7 +182,6 @@ module tb_msn_sd_decoder;
     for (int k = 0; k < count; k++) add_frame(PACE[frames%PACE_LEN], SD_BEATS, expected);
   endfunction
 
-  int overrun_frame;
   int loss_frame;
   int srst_at;
   int srst_cycles;
@@ -159,6 +197,15 @@ module tb_msn_sd_decoder;
     frames = 0;
     cursor = 20;
 
+    // the model's schedule from the reset on, with a full-rate burst, where every block must pass
+    // or be decoded and leave as the model says
+    for (int n = 0; n < sched_frames; n++) begin
+      add_frame((n + 1 < sched_frames) ? sched_start[n+1] - sched_start[n] : FAST, SD_BEATS, 1'b1);
+      if (frame_overrun[frames-1] != (sched_passed[n] != 0))
+        $fatal(1, "frame %0d: overrun differs from the model's schedule", frames - 1);
+      frame_out_at[frames-1] = frame_start_at[frames-1] + sched_out[n] - sched_start[n];
+    end
+
     // regular line at the minimum spacing, then at 200 Gb/s
     for (int k = 0; k < 12; k++) add_frame(FAST, SD_BEATS, 1'b1);
     add_paced(12, 1'b1);
@@ -166,9 +213,14 @@ module tb_msn_sd_decoder;
     // overrun: the next frame start follows after 110 cycles
     add_paced(2, 1'b1);
     add_frame(OVERRUN_SPACING, SD_BEATS, 1'b1);
-    overrun_frame = frames;
     add_paced(8, 1'b1);
-    frame_overrun[overrun_frame] = 1'b1;
+
+    // sustained overrun: two decoded blocks at the minimum spacing hold the ticks back longest,
+    // then a burst at full line rate and a return to the minimum spacing
+    add_frame(FAST, SD_BEATS, 1'b1);
+    add_frame(FAST, SD_BEATS, 1'b1);
+    for (int k = 0; k < BURST_FRAMES; k++) add_frame(FULL[k%FULL_LEN], SD_BEATS, 1'b1);
+    for (int k = 0; k < 6; k++) add_frame(FAST, SD_BEATS, 1'b1);
 
     // loss inside a block, then a new lock
     add_paced(4, 1'b1);
@@ -248,6 +300,7 @@ module tb_msn_sd_decoder;
   int errors_shown;
   int checked_blocks;
   int overruns;
+  int overruns_expected;
   int lof_frames;
   int out_frame;
   int out_index;
@@ -266,7 +319,8 @@ module tb_msn_sd_decoder;
     rx_beat_t side;
     if (overrun) begin
       overruns++;
-      if (plan_frame[c] != overrun_frame) error("overrun at the wrong frame start");
+      if (plan_frame[c] < 0 || !frame_overrun[plan_frame[c]])
+        error("overrun at the wrong frame start");
     end
     if (lof_frame) lof_frames++;
     if (!out_valid) begin
@@ -283,6 +337,13 @@ module tb_msn_sd_decoder;
         out_frame = -1;
       end else if (frame_seen[out_frame]) begin
         error($sformatf("block of frame %0d left twice", out_frame));
+      end else if (frame_out_at[out_frame] >= 0 && c != frame_out_at[out_frame]) begin
+        error($sformatf(
+              "frame %0d: output in cycle %0d, the model's schedule gives %0d",
+              out_frame,
+              c,
+              frame_out_at[out_frame]
+              ));
       end else if (c - frame_start_at[out_frame] != SD_OUT_AGE) begin
         error($sformatf(
               "frame %0d: latency %0d, expected %0d",
@@ -372,7 +433,10 @@ module tb_msn_sd_decoder;
       if (frame_expected[f] && !frame_seen[f])
         error($sformatf("block of frame %0d did not leave", f));
     end
-    if (overruns != 1) error($sformatf("%0d overrun events, expected 1", overruns));
+    overruns_expected = 0;
+    for (int f = 0; f < frames; f++) overruns_expected += int'(frame_overrun[f]);
+    if (overruns != overruns_expected)
+      error($sformatf("%0d overrun events, expected %0d", overruns, overruns_expected));
     if (lof_frames == 0) error("no frame counted out of sync after the loss");
     if (uncorr_blocks == 0) error("no uncorrectable block checked");
 
