@@ -19,6 +19,7 @@ module msn_hd_engine
     output degree_t               o_count,
     output pos_t     [ T_MAX-1:0] o_pos,
     output logic     [ T_MAX-1:0] o_pos_valid,
+    output gf_t      [ T_MAX-1:0] o_element,      // alpha^e of a BCH position, zero otherwise
     output pair_id_t              o_tag
 );
 
@@ -136,6 +137,7 @@ module msn_hd_engine
       .o_count      (o_count),
       .o_pos        (o_pos),
       .o_pos_valid  (o_pos_valid),
+      .o_element    (o_element),
       .o_tag        (o_tag)
   );
 

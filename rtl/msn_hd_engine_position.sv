@@ -22,6 +22,7 @@ module msn_hd_engine_position
     output degree_t             o_count,
     output pos_t    [T_MAX-1:0] o_pos,
     output logic    [T_MAX-1:0] o_pos_valid,
+    output gf_t     [T_MAX-1:0] o_element,    // alpha^e of a BCH position, zero otherwise
     output logic    [TAG_W-1:0] o_tag
 );
 
@@ -36,6 +37,7 @@ module msn_hd_engine_position
   logic                ok9_r;
   degree_t             degree9_r;
   gf_exp_t [T_MAX-1:0] exponent_r;
+  gf_t     [T_MAX-1:0] root9_r;
   m_sel_e              m_sel9_r;
   t_sel_e              t_sel9_r;
   logic                zero_column9_r;
@@ -54,6 +56,7 @@ module msn_hd_engine_position
     ok9_r <= i_ok;
     degree9_r <= i_degree;
     exponent_r <= exponent_nxt;
+    root9_r <= i_root;
     m_sel9_r <= i_m_sel;
     t_sel9_r <= i_t_sel;
     zero_column9_r <= i_zero_column;
@@ -73,6 +76,7 @@ module msn_hd_engine_position
   degree_t             count_nxt;
   pos_t    [T_MAX-1:0] pos_nxt;
   logic    [T_MAX-1:0] pos_valid_nxt;
+  gf_t     [T_MAX-1:0] element_nxt;
 
   assign last_exponent = POS_W'(2 * mode_m(m_sel9_r) - 2);
   assign column_exponent = POS_W'(mode_m(m_sel9_r) - 1);
@@ -97,6 +101,7 @@ module msn_hd_engine_position
       if (!pos_valid_nxt[i]) pos_nxt[i] = '0;
       else if (DEGREE_W'(i) < degree9_r) pos_nxt[i] = root_pos[i];
       else pos_nxt[i] = parity_pos;
+      element_nxt[i] = (pos_valid_nxt[i] && DEGREE_W'(i) < degree9_r) ? root9_r[i] : '0;
     end
   end
 
@@ -105,6 +110,7 @@ module msn_hd_engine_position
   degree_t             count_r;
   pos_t    [T_MAX-1:0] pos_r;
   logic    [T_MAX-1:0] pos_valid_r;
+  gf_t     [T_MAX-1:0] element_r;
   logic    [TAG_W-1:0] tag10_r;
 
   always_ff @(posedge i_clk) begin
@@ -120,6 +126,7 @@ module msn_hd_engine_position
     count_r <= count_nxt;
     pos_r <= pos_nxt;
     pos_valid_r <= pos_valid_nxt;
+    element_r <= element_nxt;
     tag10_r <= tag9_r;
   end
 
@@ -128,6 +135,7 @@ module msn_hd_engine_position
   assign o_count = count_r;
   assign o_pos = pos_r;
   assign o_pos_valid = pos_valid_r;
+  assign o_element = element_r;
   assign o_tag = tag10_r;
 
   // ASSERTIONS
@@ -149,6 +157,13 @@ module msn_hd_engine_position
 
   a_fail_is_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !o_ok |-> o_pos_valid == '0);
+
+  a_element_with_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_valid |-> (o_pos_valid[0] || o_element[0] == '0)
+                   && (o_pos_valid[1] || o_element[1] == '0)
+                   && (o_pos_valid[2] || o_element[2] == '0)
+                   && (o_pos_valid[3] || o_element[3] == '0));
 
   a_pos_in_component :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -28,6 +28,12 @@ module tb_msn_hd_engine;
     return exp_table[int'(k%longint'(ORDER))];
   endfunction
 
+  // Located element alpha^(2m-2-pos), none for the extended parity bit or an unused entry.
+  function automatic int element_of(int m, bit valid, int pos);
+    if (!valid || pos > 2 * m - 2) return 0;
+    return fpow_alpha(longint'(2 * m - 2) - longint'(pos));
+  endfunction
+
   // COMPONENT MODEL
   typedef int pos_list_t[$];
 
@@ -142,6 +148,7 @@ module tb_msn_hd_engine;
   logic [$clog2(T_MAX+1)-1:0] out_count;
   logic [T_MAX-1:0][POS_W-1:0] out_pos;
   logic [T_MAX-1:0] out_pos_valid;
+  logic [T_MAX-1:0][GF_M-1:0] out_element;
   logic [TAG_W-1:0] out_tag;
 
   msn_hd_engine dut (
@@ -158,6 +165,7 @@ module tb_msn_hd_engine;
       .o_count      (out_count),
       .o_pos        (out_pos),
       .o_pos_valid  (out_pos_valid),
+      .o_element    (out_element),
       .o_tag        (out_tag)
   );
 
@@ -420,6 +428,12 @@ module tb_msn_hd_engine;
     for (int i = 0; i < T_MAX; i++) if (out_pos_valid[i]) got.push_back(int'(out_pos[i]));
     got.sort();
     if (got.size() != int'(out_count)) $fatal(1, "tag %0d count disagrees with valid", vec.tag);
+    for (int i = 0; i < T_MAX; i++) begin
+      if (int'(out_element[i]) != element_of(vec.m, out_pos_valid[i], int'(out_pos[i]))) begin
+        $fatal(1, "tag %0d position %0d: element %h, %h expected", vec.tag, out_pos[i],
+               out_element[i], element_of(vec.m, out_pos_valid[i], int'(out_pos[i])));
+      end
+    end
 
     must_correct = vec.kind == KIND_CORRECTABLE;
     if (must_correct && vec.zero_column) begin
