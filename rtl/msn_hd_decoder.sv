@@ -160,6 +160,7 @@ module msn_hd_decoder
   m_sel_e                                       commit_m_sel;
   logic      [    E-1:0][ T_MAX-1:0]            commit_flip_valid;
   logic      [    E-1:0][ T_MAX-1:0][POS_W-1:0] commit_pos;
+  logic      [    E-1:0][ T_MAX-1:0][ GF_M-1:0] commit_element;
 
   msn_hd_syndrome_store #(
       .E    (E),
@@ -190,6 +191,7 @@ module msn_hd_decoder
       .i_commit_next_valid (store_next_valid),
       .i_commit_flip_valid (commit_flip_valid),
       .i_commit_pos        (commit_pos),
+      .i_commit_element    (commit_element),
       .i_check_valid       (check_valid),
       .i_check_pair        (check_pair),
       .i_check_synd_en     (check_synd_en),
@@ -235,6 +237,7 @@ module msn_hd_decoder
       .o_commit_m_sel      (commit_m_sel),
       .o_commit_flip_valid (commit_flip_valid),
       .o_commit_pos        (commit_pos),
+      .o_commit_element    (commit_element),
       .o_drop_count        (o_decode_drop)
   );
 

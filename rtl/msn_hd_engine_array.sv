@@ -1,6 +1,7 @@
 // HD engine array: E component decoders, per-decode conflict records and the slot commit.
 module msn_hd_engine_array
   import msn_pkg::*;
+  import msn_gf_pkg::gf_t;
   import msn_hd_engine_pkg::*;
   import msn_hd_conflict_pkg::*;
 #(
@@ -46,6 +47,7 @@ module msn_hd_engine_array
     output m_sel_e                            o_commit_m_sel,
     output logic   [        E-1:0][T_MAX-1:0] o_commit_flip_valid,
     output pos_t   [        E-1:0][T_MAX-1:0] o_commit_pos,
+    output gf_t    [        E-1:0][T_MAX-1:0] o_commit_element,
     output logic   [CNT_ADD_W-1:0]            o_drop_count
 );
 
@@ -131,6 +133,7 @@ module msn_hd_engine_array
   /* verilator lint_on UNUSEDSIGNAL */
   pos_t    [E-1:0][    T_MAX-1:0] result_pos;
   logic    [E-1:0][    T_MAX-1:0] result_pos_valid;
+  gf_t     [E-1:0][    T_MAX-1:0] result_element;
   logic    [E-1:0][PAIR_ID_W-1:0] result_tag;
 
   assign engine_valid = valid_r[READ_LATENCY] && i_synd_valid;
@@ -150,6 +153,7 @@ module msn_hd_engine_array
         .o_count      (result_count[e]),
         .o_pos        (result_pos[e]),
         .o_pos_valid  (result_pos_valid[e]),
+        .o_element    (result_element[e]),
         .o_tag        (result_tag[e])
     );
   end
@@ -179,6 +183,15 @@ module msn_hd_engine_array
   always_ff @(posedge i_clk) begin
     flip_r[FLIP_AGE] <= result_flip;
     for (int a = FLIP_AGE + 1; a <= DECIDE_AGE; a++) flip_r[a] <= flip_r[a-1];
+  end
+
+  // LOCATED ELEMENTS
+  // The store forms the own syndrome terms from these, so they follow the flips to the commit.
+  gf_t [DECODE_LATENCY:FLIP_AGE][E-1:0][T_MAX-1:0] element_r;
+
+  always_ff @(posedge i_clk) begin
+    element_r[FLIP_AGE] <= result_element;
+    for (int a = FLIP_AGE + 1; a <= DECODE_LATENCY; a++) element_r[a] <= element_r[a-1];
   end
 
   // COMMIT REGISTERS
@@ -354,6 +367,7 @@ module msn_hd_engine_array
       for (int t = 0; t < T_MAX; t++) begin
         o_commit_flip_valid[e][t] = commit_flip_r[e][t].commit;
         o_commit_pos[e][t]        = commit_flip_r[e][t].pos;
+        o_commit_element[e][t]    = element_r[DECODE_LATENCY][e][t];
       end
     end
     o_drop_count = CNT_ADD_W'(drop_tree[1]);

@@ -172,6 +172,7 @@ module tb_msn_hd_engine_array;
   m_sel_e                                        commit_m_sel;
   logic   [        E-1:0][ T_MAX-1:0]            commit_flip_valid;
   logic   [        E-1:0][ T_MAX-1:0][POS_W-1:0] commit_pos;
+  logic   [        E-1:0][ T_MAX-1:0][ GF_M-1:0] commit_element;
   logic   [CNT_ADD_W-1:0]                        drop_count;
   logic                                          check_out_valid;
   logic                                          check_nonzero;
@@ -213,6 +214,7 @@ module tb_msn_hd_engine_array;
       .i_commit_next_valid (commit_next_valid),
       .i_commit_flip_valid (commit_flip_valid),
       .i_commit_pos        (commit_pos),
+      .i_commit_element    (commit_element),
       .i_check_valid       (1'b0),
       .i_check_pair        ('0),
       .i_check_synd_en     ('1),
@@ -255,6 +257,7 @@ module tb_msn_hd_engine_array;
       .o_commit_m_sel      (commit_m_sel),
       .o_commit_flip_valid (commit_flip_valid),
       .o_commit_pos        (commit_pos),
+      .o_commit_element    (commit_element),
       .o_drop_count        (drop_count)
   );
 
@@ -747,6 +750,11 @@ module tb_msn_hd_engine_array;
       got = {};
       for (int t = 0; t < T_MAX; t++) begin
         if (commit_flip_valid[e][t]) got.push_back(int'(commit_pos[e][t]));
+        if (commit_flip_valid[e][t] && int'(commit_element[e][t]) != ((int'(commit_pos[e][t])
+            == 2 * s.m - 1) ? 0 : alpha(longint'(2 * s.m - 2 - int'(commit_pos[e][t]))))) begin
+          $fatal(1, "%s lane %0d: element %h of position %0d", where, e, commit_element[e][t],
+                 commit_pos[e][t]);
+        end
       end
       got.sort();
       if (!same_list(got, s.flips[e])) begin
