@@ -33,6 +33,7 @@ module msn_hd_synd_commit
     input logic                                        i_next_valid,
     input logic [         E-1:0][T_MAX-1:0]            i_flip_valid,
     input logic [         E-1:0][T_MAX-1:0][POS_W-1:0] i_pos,
+    input logic [         E-1:0][T_MAX-1:0][ GF_M-1:0] i_element,  // alpha^(2m-2-pos), 0 for 2m-1
 
     output logic                                           o_valid,
     output logic [SLOT_IDX_W-1:0]                          o_pair,
@@ -103,17 +104,56 @@ module msn_hd_synd_commit
   // FLIP DECODE
   logic [E-1:0][T_MAX-1:0]            row_half;
   logic [E-1:0][T_MAX-1:0][ROW_W-1:0] index;
-  logic [E-1:0][T_MAX-1:0]            parity_only;
-  logic [E-1:0][T_MAX-1:0][ GF_M-1:0] exponent;
 
   always_comb begin
     for (int e = 0; e < E; e++) begin
       for (int t = 0; t < T_MAX; t++) begin
-        row_half[e][t]    = i_pos[e][t] >= m_value;
-        index[e][t]       = row_half[e][t] ? ROW_W'(i_pos[e][t] - m_value) : ROW_W'(i_pos[e][t]);
-        parity_only[e][t] = i_pos[e][t] == POS_W'(2 * m_value - 1);
-        exponent[e][t]    = own_base - GF_M'(i_pos[e][t]);
+        row_half[e][t] = i_pos[e][t] >= m_value;
+        index[e][t]    = row_half[e][t] ? ROW_W'(i_pos[e][t] - m_value) : ROW_W'(i_pos[e][t]);
       end
+    end
+  end
+
+  // OWN TERMS
+  // A flip adds X^(2s+1) to S_(2s+1), X being its located element. Each odd power is a smaller
+  // one times a square X^(2^k), so S7 = X^3 * X^4 is two multiplies deep.
+  localparam int SQUARES = $clog2(2 * NUM_S);  // X^(2^k) for k below this
+
+  typedef logic [NUM_S-1:0][GF_M-1:0] powers_t;
+
+  function automatic powers_t odd_powers(logic [GF_M-1:0] x);
+    logic [SQUARES-1:0][GF_M-1:0] square;
+    powers_t power;
+    int k;
+    square[0] = x;
+    for (int j = 1; j < SQUARES; j++) begin
+      square[j] = GF_M'(synd_gf_square(GF_M, GF_POLY, square[j-1]));
+    end
+    power[0] = x;
+    for (int s = 1; s < NUM_S; s++) begin
+      k = $clog2(2 * s + 2) - 1;
+      power[s] = GF_M'(synd_gf_mul(GF_M, GF_POLY, power[s-(1<<(k-1))], square[k]));
+    end
+    return power;
+  endfunction
+
+  logic [E-1:0][T_MAX-1:0]            own_flip;
+  logic [E-1:0][    SYND_BITS-1:0] own_synd;
+
+  assign own_flip = i_flip_valid & {(E * T_MAX) {i_valid}};
+
+  for (genvar e = 0; e < E; e++) begin : g_own
+    powers_t [T_MAX-1:0] power;
+
+    always_comb begin
+      own_synd[e] = '0;
+      for (int t = 0; t < T_MAX; t++) begin
+        power[t] = odd_powers(i_element[e][t]);
+        for (int s = 0; s < NUM_S; s++) begin
+          own_synd[e][s*GF_M+:GF_M] ^= power[t][s] & {GF_M{own_flip[e][t]}};
+        end
+      end
+      own_synd[e][SYND_BITS-1] = ^own_flip[e];
     end
   end
 
@@ -157,8 +197,7 @@ module msn_hd_synd_commit
   logic [         E-1:0][T_MAX-1:0]            flip_valid_r;
   logic [         E-1:0][T_MAX-1:0]            row_half_r;
   logic [         E-1:0][T_MAX-1:0][ROW_W-1:0] index_r;
-  logic [         E-1:0][T_MAX-1:0]            parity_only_r;
-  logic [         E-1:0][T_MAX-1:0][ GF_M-1:0] exponent_r;
+  logic [         E-1:0][SYND_BITS-1:0]        own_synd_r;
   logic [     NUM_S-1:0][ GF_M-1:0][ GF_M-1:0] row_scale_r;
   logic [     NUM_S-1:0][ GF_M-1:0][ GF_M-1:0] column_scale_r;
 
@@ -192,32 +231,20 @@ module msn_hd_synd_commit
     if (i_valid) begin
       row_half_r     <= row_half;
       index_r        <= index;
-      parity_only_r  <= parity_only;
-      exponent_r     <= exponent;
       row_scale_r    <= row_scale;
       column_scale_r <= column_scale;
     end
   end
 
-  // OWN TERMS
+  always_ff @(posedge i_clk) begin
+    own_synd_r <= own_synd;
+  end
+
+  // HIT VECTORS
   logic [E-1:0][T_MAX-1:0] flip;
 
   assign flip = flip_valid_r & {(E * T_MAX) {valid_r}};
 
-  for (genvar e = 0; e < E; e++) begin : g_own
-    always_comb begin
-      o_own_synd[e] = '0;
-      for (int t = 0; t < T_MAX; t++) begin
-        for (int s = 0; s < NUM_S; s++) begin
-          o_own_synd[e][s*GF_M+:GF_M] ^=
-              POW[s][exponent_r[e][t]*GF_M+:GF_M] & {GF_M{flip[e][t] && !parity_only_r[e][t]}};
-        end
-      end
-      o_own_synd[e][SYND_BITS-1] = ^flip[e];
-    end
-  end
-
-  // HIT VECTORS
   // Positions are decoded in chunks of 64 index units to keep every cell narrow.
   localparam int CHUNK = (M_MAX < 64) ? M_MAX : 64;
   localparam int CHUNK_W = $clog2(CHUNK);
@@ -262,6 +289,7 @@ module msn_hd_synd_commit
     o_own_group[group_r] = valid_r;
   end
 
+  assign o_own_synd     = own_synd_r;
   assign o_valid        = valid_r;
   assign o_pair         = pair_r;
   assign o_prev         = prev_r;

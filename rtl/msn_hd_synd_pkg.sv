@@ -50,6 +50,20 @@ package msn_hd_synd_pkg;
     return product[SYND_GF_M_MAX-1:0];
   endfunction
 
+  // Squaring is linear, so only the reduction of the spread bits is left.
+  function automatic synd_gf_t synd_gf_square(int field_m, logic [SYND_GF_M_MAX:0] poly,
+                                              synd_gf_t a);
+    logic [SYND_PRODUCT_W-1:0] product;
+    logic [SYND_PRODUCT_W-1:0] poly_wide;
+    product   = '0;
+    poly_wide = SYND_PRODUCT_W'(poly);
+    for (int i = 0; i < field_m; i++) product[2*i] = a[i];
+    for (int k = 2 * field_m - 2; k >= field_m; k--) begin
+      if (product[k]) product = product ^ (poly_wide << (k - field_m));
+    end
+    return product[SYND_GF_M_MAX-1:0];
+  endfunction
+
   // Supported block sizes are m_max, m_max - step and so on, select 0 being the smallest.
   function automatic int synd_m_value(int m_max, int step, int num, int select);
     return m_max - step * (num - 1 - select);

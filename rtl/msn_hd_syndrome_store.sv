@@ -53,6 +53,7 @@ module msn_hd_syndrome_store
     input logic                                        i_commit_next_valid,
     input logic [         E-1:0][T_MAX-1:0]            i_commit_flip_valid,
     input logic [         E-1:0][T_MAX-1:0][POS_W-1:0] i_commit_pos,
+    input logic [         E-1:0][T_MAX-1:0][ GF_M-1:0] i_commit_element,  // located element of each flip
 
     // CHECK
     input  logic                  i_check_valid,
@@ -143,6 +144,7 @@ module msn_hd_syndrome_store
       .i_next_valid   (i_commit_next_valid),
       .i_flip_valid   (i_commit_flip_valid),
       .i_pos          (i_commit_pos),
+      .i_element      (i_commit_element),
       .o_valid        (commit_valid),
       .o_pair         (commit_pair),
       .o_prev         (commit_prev),
@@ -302,6 +304,8 @@ module msn_hd_syndrome_store
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  localparam synd_gf_table_t ALPHA_POWER = synd_pow_table(GF_M, GF_POLY, 1);
+
   logic [POS_W-1:0] ingest_m;
   logic [POS_W-1:0] commit_m;
 
@@ -357,6 +361,14 @@ module msn_hd_syndrome_store
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           i_commit_valid && i_commit_flip_valid[e][t] |-> i_commit_pos[e][t] < 2 * commit_m)
       else $error("flip position outside the component");
+
+      // The extended parity bit has no located element.
+      a_element_of_position :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_commit_valid && i_commit_flip_valid[e][t] |-> i_commit_element[e][t] == (
+          (i_commit_pos[e][t] == 2 * commit_m - 1) ? '0
+              : GF_M'(ALPHA_POWER[2*commit_m-2-i_commit_pos[e][t]])))
+      else $error("located element differs from alpha^(2m-2-pos)");
 
       for (genvar u = t + 1; u < T_MAX; u++) begin : g_pair
         a_flips_distinct :

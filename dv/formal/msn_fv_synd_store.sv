@@ -50,6 +50,7 @@ module msn_fv_synd_store #(
     input logic                                        i_commit_next_valid,
     input logic [         E-1:0][T_MAX-1:0]            i_commit_flip_valid,
     input logic [         E-1:0][T_MAX-1:0][POS_W-1:0] i_commit_pos,
+    input logic [         E-1:0][T_MAX-1:0][ GF_M-1:0] i_commit_element,
 
     // CHECK
     input logic                  i_check_valid,
@@ -106,6 +107,7 @@ module msn_fv_synd_store #(
       .i_commit_next_valid (i_commit_next_valid),
       .i_commit_flip_valid (i_commit_flip_valid),
       .i_commit_pos        (i_commit_pos),
+      .i_commit_element    (i_commit_element),
       .i_check_valid       (i_check_valid),
       .i_check_pair        (i_check_pair),
       .i_check_synd_en     (i_check_synd_en),
@@ -171,6 +173,24 @@ module msn_fv_synd_store #(
 
   localparam coef_table_t ROW_COEF = row_coefs();
   localparam coef_table_t COLUMN_COEF = column_coefs();
+
+  // Located element of a flip at each position, taken from S1 of the bit's contribution. The
+  // extended parity bit has none.
+  typedef logic [M_NUM-1:0][2*M_MAX-1:0][GF_M-1:0] element_table_t;
+
+  function automatic element_table_t element_values();
+    element_table_t table_out;
+    synd_t contribution;
+    for (int v = 0; v < M_NUM; v++) begin
+      for (int pos = 0; pos < 2 * M_MAX; pos++) begin
+        contribution = (pos < 2 * m_of(v) - 1) ? bit_synd(2 * m_of(v) - 2 - pos) : '0;
+        table_out[v][pos] = contribution[GF_M-1:0];
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam element_table_t ELEMENT = element_values();
 
   // MODE TABLES
   // Mode values are looked up, so that no multiply or modulo of a signal reaches the solver.
@@ -241,6 +261,7 @@ module msn_fv_synd_store #(
   count_t                                   ingest_rows;
   count_t                                   commit_m;
   count_t                                   open_m;
+  logic    [2*M_MAX-1:0][GF_M-1:0]          commit_elements;  // by position, in the commit mode
 
   assign ingest_event = i_rst_n && i_ingest_valid;
   assign first_event  = ingest_event && i_ingest_first;
@@ -250,13 +271,17 @@ module msn_fv_synd_store #(
     ingest_m = '0;
     ingest_rows = '0;
     commit_m = '0;
+    commit_elements = '0;
     open_m = '0;
     for (int v = 0; v < M_NUM; v++) begin
       if (i_ingest_m_sel == M_SEL_W'(v)) begin
         ingest_m = M_VALUE[v];
         ingest_rows = ROWS_VALUE[v];
       end
-      if (i_commit_m_sel == M_SEL_W'(v)) commit_m = M_VALUE[v];
+      if (i_commit_m_sel == M_SEL_W'(v)) begin
+        commit_m = M_VALUE[v];
+        commit_elements = ELEMENT[v];
+      end
       if (open_m_sel_r == M_SEL_W'(v)) open_m = M_VALUE[v];
     end
   end
@@ -607,6 +632,7 @@ module msn_fv_synd_store #(
   // Scheduler: pair entries form a ring, and every block takes the next entry.
   logic ingest_ring;
   // Store: pair, mode, first component, neighbours and positions in range.
+  // Engine: each flip carries the located element of its position.
   logic commit_legal;
   // Store: no commit lands on an entry cleared in the same cycle.
   logic commit_not_cleared;
@@ -654,7 +680,10 @@ module msn_fv_synd_store #(
     end
     for (int e = 0; e < E; e++) begin
       for (int t = 0; t < T_MAX; t++) begin
-        if (i_commit_flip_valid[e][t]) commit_legal &= count_t'(i_commit_pos[e][t]) < 2 * commit_m;
+        if (i_commit_flip_valid[e][t]) begin
+          commit_legal &= count_t'(i_commit_pos[e][t]) < 2 * commit_m
+              && i_commit_element[e][t] == commit_elements[i_commit_pos[e][t]];
+        end
         for (int u = t + 1; u < T_MAX; u++) begin
           if (i_commit_flip_valid[e][t] && i_commit_flip_valid[e][u]) begin
             commit_legal &= i_commit_pos[e][t] != i_commit_pos[e][u];

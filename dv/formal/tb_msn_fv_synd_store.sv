@@ -42,6 +42,7 @@ module tb_msn_fv_synd_store #(
   logic                                        commit_next_valid;
   logic [         E-1:0][T_MAX-1:0]            commit_flip_valid;
   logic [         E-1:0][T_MAX-1:0][POS_W-1:0] commit_pos;
+  logic [         E-1:0][T_MAX-1:0][ GF_M-1:0] commit_element;
   logic                                        check_valid;
   logic [SLOT_IDX_W-1:0]                       check_pair;
   logic [     NUM_S-1:0]                       check_synd_en;
@@ -81,6 +82,7 @@ module tb_msn_fv_synd_store #(
       .i_commit_next_valid (commit_next_valid),
       .i_commit_flip_valid (commit_flip_valid),
       .i_commit_pos        (commit_pos),
+      .i_commit_element    (commit_element),
       .i_check_valid       (check_valid),
       .i_check_pair        (check_pair),
       .i_check_synd_en     (check_synd_en)
@@ -95,6 +97,18 @@ module tb_msn_fv_synd_store #(
 
   function automatic int m_of(int select);
     return M_MAX - M_STEP * (M_NUM - 1 - select);
+  endfunction
+
+  // alpha^(2m-2-pos), none for the extended parity bit
+  function automatic logic [GF_M-1:0] element_of(int m, int pos);
+    int value;
+    if (pos == 2 * m - 1) return '0;
+    value = 1;
+    for (int i = 0; i < 2 * m - 2 - pos; i++) begin
+      value = value << 1;
+      if (((value >> GF_M) & 1) != 0) value = value ^ GF_POLY;
+    end
+    return GF_M'(value);
   endfunction
 
   // STIMULUS STATE
@@ -195,6 +209,7 @@ module tb_msn_fv_synd_store #(
     commit_valid = 1'b0;
     commit_flip_valid = '0;
     commit_pos = '0;
+    commit_element = '1;  // flips without a valid bit must not count
     commit_prev_valid = 1'b0;
     commit_next_valid = 1'b0;
     commit_prev = '0;
@@ -231,6 +246,7 @@ module tb_msn_fv_synd_store #(
         if (clash) continue;
         commit_flip_valid[e][t] = 1'b1;
         commit_pos[e][t] = POS_W'(pos);
+        commit_element[e][t] = element_of(m, pos);
         if (pos >= m) row_flip = 1'b1;
         else column_flip = 1'b1;
       end

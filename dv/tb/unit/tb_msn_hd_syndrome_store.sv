@@ -47,6 +47,11 @@ module tb_msn_hd_syndrome_store #(
   endfunction
 
   // S_1 to S_(2t-1) and the parity count in the uncorrectable check of a pair of strength t.
+  // Located element of a flip, none for the extended parity bit.
+  function automatic logic [GF_M-1:0] element_of(int m, int pos);
+    return (pos == 2 * m - 1) ? '0 : GF_M'(exp_table[(2*m-2-pos)%ORDER]);
+  endfunction
+
   function automatic synd_t check_mask(int t);
     synd_t mask;
     mask = '0;
@@ -91,6 +96,7 @@ module tb_msn_hd_syndrome_store #(
   logic                                            commit_next_valid;
   logic [         E-1:0][    T_MAX-1:0]            commit_flip_valid;
   logic [         E-1:0][    T_MAX-1:0][POS_W-1:0] commit_pos;
+  logic [         E-1:0][    T_MAX-1:0][ GF_M-1:0] commit_element;
   logic                                            check_valid;
   logic [SLOT_IDX_W-1:0]                           check_pair;
   logic [     NUM_S-1:0]                           check_synd_en;
@@ -134,6 +140,7 @@ module tb_msn_hd_syndrome_store #(
       .i_commit_next_valid (commit_next_valid),
       .i_commit_flip_valid (commit_flip_valid),
       .i_commit_pos        (commit_pos),
+      .i_commit_element    (commit_element),
       .i_check_valid       (check_valid),
       .i_check_pair        (check_pair),
       .i_check_synd_en     (check_synd_en),
@@ -552,6 +559,7 @@ module tb_msn_hd_syndrome_store #(
       for (int t = 0; t < T_MAX && codeword_pos[e].size() != 0; t++) begin
         commit_flip_valid[e][t] = 1'b1;
         commit_pos[e][t] = POS_W'(codeword_pos[e][0]);
+        commit_element[e][t] = element_of(m, codeword_pos[e][0]);
         op.toggle_slot.push_back(b);
         op.toggle_row.push_back(codeword_group * E + e);
         op.toggle_col.push_back(codeword_pos[e].pop_front() - m);
@@ -576,6 +584,7 @@ module tb_msn_hd_syndrome_store #(
     commit_valid = 1'b0;
     commit_flip_valid = '0;
     commit_pos = '0;
+    commit_element = '1;  // flips without a valid bit must not count
     if (codeword_phase) begin
       drive_codeword_commit(op);
       return;
@@ -629,6 +638,7 @@ module tb_msn_hd_syndrome_store #(
         taken[pos] = 1'b1;
         commit_flip_valid[e][t] = 1'b1;
         commit_pos[e][t] = POS_W'(pos);
+        commit_element[e][t] = element_of(m, pos);
         count_own++;
         if (pos == 2 * m - 1) count_parity_only++;
         if (pos >= m) begin
@@ -759,6 +769,7 @@ module tb_msn_hd_syndrome_store #(
     commit_next_valid = 1'b0;
     commit_flip_valid = '0;
     commit_pos = '0;
+    commit_element = '0;
     check_valid = 1'b0;
     check_pair = '0;
     check_synd_en = '0;
