@@ -55,25 +55,19 @@ $(foreach unit,$(TOP_UNITS) $(filter-out msn_hd_engine msn_hd_conflict_record ms
   $(eval FLOW_ARGS_$(unit) := $(FLAT_ARGS)))
 # ABC did not finish a whole store group in 40 minutes, so the group is cut before mapping into
 # the cones of its 64 index units (41 bits of the next value of each slot register), and ABC
-# maps them one at a time. The store shell is cut in the same way into the own terms, hit
-# vectors and read select of each engine and the check terms of each eight index units.
+# maps them one at a time. The commit unit is cut in the same way into the own terms of each
+# engine and every 512 bits of its hit vectors.
 # A unit with its own synthesis script names the script first and then the files it uses.
 SYNTH_FILES_msn_hd_synd_group := $(PROJECT_ROOT)/syn/synth_partition.tcl partition.py
 FLOW_ARGS_msn_hd_synd_group += SYNTH_PARTITION="*.synd_nxt 41"
-# The commit unit holds a ROM of alpha powers for every flip and syndrome of the own terms, 1,024
-# in all, and the fine-grained passes on all of them at once ran out of 7 GB. The store shell and
-# the commit unit are therefore cut on the word-level netlist, and each batch of slices is mapped
-# by a Yosys run of its own. The commit unit is a black box of the store. With the ABC speed
-# script the own terms of one engine took 2.7 minutes to map, so the commit unit maps with a
-# single round of it (syn/abc_slices.script), which took 45 seconds. The timing run of the whole
-# commit unit (1.6 million cells) ran out of the 7 GB limit, so the store, which needs its model,
-# does not complete yet.
+SYNTH_FILES_msn_hd_synd_commit := $(SYNTH_FILES_msn_hd_synd_group)
+FLOW_ARGS_msn_hd_synd_commit += SYNTH_PARTITION="o_own_synd 41 o_*_hits 512"
+# The store shell is cut on the word-level netlist into the read select of each engine and the
+# check terms of each eight index units, and each batch of slices is mapped by a Yosys run of
+# its own.
 SYNTH_FILES_msn_hd_syndrome_store := $(PROJECT_ROOT)/syn/synth_slices.tcl synth_slice_map.tcl partition.py
 FLOW_ARGS_msn_hd_syndrome_store += \
   SYNTH_PARTITION="g_read?%?.unit 0 check_index_nonzero_r 8" SYNTH_SLICE_JOBS=2
-SYNTH_FILES_msn_hd_synd_commit := $(SYNTH_FILES_msn_hd_syndrome_store) abc_slices.script
-FLOW_ARGS_msn_hd_synd_commit += SYNTH_PARTITION="o_own_synd 41 o_*_hits 512" SYNTH_SLICE_JOBS=2 \
-  SYNTH_SLICE_ABC_SCRIPT=$(PROJECT_ROOT)/syn/abc_slices.script
 # The register block has over 1,300 ports, more than the pin slots of a die at 50% use.
 PNR_ARGS_msn_regs := CORE_UTILIZATION=30
 $(foreach unit,$(SD_UNITS) $(BLACKBOXES_msn_sd_decoder) $(BLACKBOXES_msn_sd_engine), \

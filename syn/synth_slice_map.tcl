@@ -23,9 +23,6 @@ if { [env_var_exists_and_non_empty DFF_LIB_FILE] } {
 opt
 setundef -zero
 
-if { [env_var_exists_and_non_empty SYNTH_SLICE_ABC_SCRIPT] } {
-  set abc_args [lreplace $abc_args 1 1 $::env(SYNTH_SLICE_ABC_SCRIPT)]
-}
 log_cmd abc {*}$abc_args
 
 splitnets
