@@ -120,7 +120,9 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds 53 rows over 18 units. Rows whose lines only
 moved keep their text with the new line number, and M13 follows the deframer
 gearbox line that is now written per bit plane. M12 and M26 were killed and
-left the table when their lines were removed from the RTL. M45, a scheduler
+left the table when their lines were removed from the RTL. M36 left when the
+commit unit's parity-bit decode that it changed was removed, and M56 was
+drawn from the store in its place. M45, a scheduler
 row that inverts the condition of the scheduler's engine-count check, once
 left the table because the check then fires on the shipping E = 64 and no
 build of the scheduler exists; M55 was drawn in its place. M45 is back with
