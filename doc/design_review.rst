@@ -6,7 +6,7 @@ requirements and the plan. They worked concrete cases through it and reported
 faults that they could show. A second reading of the plan found five more
 cases (R2 rows), and specifying the receive mode change found R3-1. A reading
 of the HD decoder once it was in the receive path found the R4 rows, and the
-DR-1 stress test found R5-1.
+DR-1 stress test found R5-1. Synthesis of the syndrome store found R6-1.
 
 The table keeps each failing case, its severity, the fix now in the
 specification and the tests or runs that reach it. Where part of a case is
@@ -326,3 +326,24 @@ outside CI.
        third recording after a double. Assertion ``a_commit_unchanged``.
        Top level: ``dec_dr1_256_4``, ``dec_dr2_flight``, ``dec_dr2_same``
        at E = 64, not run yet with this rule.
+   * - R6-1
+     - The engine takes the logarithm of each error location to give its
+       position, and the store's commit unit turned every position back into
+       its four odd powers through 1,024 alpha-power tables (64 engines, four
+       flips, four syndromes). The commit unit came to 1,606,750 cells and its
+       timing run ran out of 7 GB, so the store had no timing figure with its
+       commit paths.
+     - serious (store not timed)
+     - The engine returns the error location X = alpha^e of every position,
+       zero for the extended parity bit, and the engine array carries it to
+       the commit beside the position. The commit unit forms X^3, X^5 and X^7
+       by squarings and three multiplies per flip in its input stage, so its
+       own terms leave a register. L_D stays 16. Positions still feed the
+       records, the window flips and the hit vectors.
+     - ``tb_msn_hd_engine`` (element against alpha^(2m-2-b) from the
+       testbench's field), ``tb_msn_hd_syndrome_store`` (unused flips carry
+       a nonzero element), ``tb_msn_hd_engine_array`` and store assertion
+       ``a_element_of_position``, ``make formal`` (store proof with the
+       element as an input under contract) and the ``dec_`` tests at E = 64.
+       Synthesis: ``make synth UNITS=msn_hd_synd_commit`` and
+       ``UNITS=msn_hd_syndrome_store``.

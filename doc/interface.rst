@@ -1097,6 +1097,12 @@ A commit of a flip at bit b toggles b, updates the syndrome of the component
 that found it and the syndrome of the crossing component (row-half flips of
 pair k cross into pair k+1, column-half flips into pair k-1).
 
+The engine returns with each position b its error location X = alpha^e, with
+e = 2m-2-b, and the component that found the flip adds X^k to S_k for
+k = 1, 3, 5, 7. A flip of the extended parity bit has no error location and
+changes P only. The store forms the powers from X, and a commit still lands
+L_D = 16 cycles after issue.
+
 Each decode in flight keeps a record of the flips that are committed in its
 own component from its read cycle, inclusive, up to its commit cycle,
 exclusive. They can come from a crossing decode or from an earlier decode of
