@@ -104,9 +104,9 @@ Not built or not run yet
   harness, because every solver tried stalled at step 3 or 4 on the
   recomputation. The transmit ingress, the egress FIFO and the beat queue are
   proved to keep order and to lose or duplicate nothing, the ingress with
-  8-bit client words and the egress FIFO with 8 entries. Their full width and
-  shipped depth are checked in simulation only, and the block queue of
-  ``msn_rx_latency`` has no proof.
+  8-bit client words and the egress FIFO with 8 entries, and the block queue
+  of ``msn_rx_latency`` with 6-bit stamps and 5-bit word ordinals. Their full
+  width and shipped depth are checked in simulation only.
 
 Failing tests
 -------------

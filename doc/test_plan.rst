@@ -669,7 +669,10 @@ fails the target. The proofs take two solver processes at a time.
 
 ``make formal`` took 7 min 34 s in all on two cores, run alone and without
 ccache. The syndrome store proof took 5 min 14 s of it, the three FIFO proofs
-72 s and the four Verilator builds and runs about 70 s.
+72 s and the four Verilator builds and runs about 70 s. The latency block
+queue came later. Its Verilator run and proof took about a minute on their own
+(``make formal-sim-rx_latency formal-prove-rx_latency``), on a machine busy
+with other jobs.
 
 Syndrome store
 ~~~~~~~~~~~~~~
@@ -892,8 +895,95 @@ The proofs leave these cases open:
   under ``MSN_ASAP7_MACROS`` is not in the proofs.
 * The ingress promises no exit time, because the framer decides when to pop.
   Only the time to fill the heads is proved.
-* The block queue of ``msn_rx_latency``, which times blocks for ``LATENCY``,
-  has no proof.
+
+Latency block queue
+~~~~~~~~~~~~~~~~~~~
+
+``msn_rx_latency`` times each block for ``LATENCY`` through a ring of
+``QUEUE`` entries (4 in both builds). A parsed block with a nonzero payload
+count is queued with the ordinal of its first client word and its stamp, and
+the head entry pops when the client word of that ordinal leaves. The register
+then reads the current cycle less the stamp.
+
+The harness ``dv/formal/msn_fv_rx_latency.sv`` follows two tagged blocks in
+the same way as the FIFO harnesses. The solver picks which queued block
+becomes A and which later one becomes B. For each tag the harness keeps the
+ordinal of its first word, counted from the payload counts of the parsed
+blocks since the last reset, its stamp, taken from the decoder output as the
+specification describes it, and the number of blocks that must pop before it.
+It checks that A pops exactly in the cycle its first word leaves, with no
+block left ahead of it, and that the register reads A's latency in the next
+cycle. Because the tag can fall on any block, every block with words pops
+exactly once, in order, at its own first word, and the harness also checks
+that no pop takes an empty queue. A stamp register that has not been loaded
+since reset holds an unknown value in the design, so the latency of a block
+that carries one is not compared. For the induction the harness states the
+counters, the pointers, the valid bits of the ring, the order of the queued
+first words between the words taken and the words announced, and the entry
+of each tagged block.
+
+The inputs are free apart from this contract: a block with words is parsed
+only while an entry is free (the unit's own assertion), a client word leaves
+only when parsed blocks have announced it, and fewer words are outstanding
+than the ordinals count. The unit's assertion forbids a push into a full ring
+even in a cycle in which the head pops, because the pop would then clear the
+valid bit that the push sets. A reset or a synchronous reset may come in any cycle. The proof keeps the
+shipped four entries and cuts stamps to 6 bits in a copy of ``msn_pkg`` and
+word ordinals to 5 bits in a copy of the unit, because at 16 and 10 bits the
+induction step had not ended after ten minutes. The queue only carries these
+fields, so their width leaves its control unchanged. The Verilator run keeps
+the shipped widths and drifts between rates that fill and drain the ring.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Property
+     - Proof
+     - Run time
+     - Result
+   * - A and B pop exactly when their first words leave, B never before A,
+       the register then reads their latency, and no pop takes an empty
+       queue
+     - k-induction, depth 4, smtbmc with bitwuzla
+     - about 30 s
+     - pass
+   * - A pops from a full ring in a cycle that parses a block, and B's
+       latency is read with the ring empty after it
+     - cover, depth 16
+     - 3 s
+     - reached (step 6)
+   * - The same properties as concurrent assertions, with the latency read
+       the cycle after the pop
+     - Verilator, 100,000 cycles of random traffic at 16-bit stamps and
+       10-bit ordinals
+     - under 1 s
+     - pass
+
+Three faults planted by ``dv/formal/plant_faults.py`` were each caught by the
+proof, by the bounded run and by the Verilator run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Planted fault
+     - Proof and bounded run
+     - Verilator
+   * - A block pops at the next client word instead of its first
+     - proof fails at ``b_in_order``, bounded run fails ``a_in_order``
+     - ``a_early_a``
+   * - A pop drops the blocks queued behind it
+     - proof fails at ``a_stored``, ``b_stored``, ``counters_match`` and
+       ``queue_match``, bounded run fails ``b_in_order``
+     - ``state_a``
+   * - A block is queued with the stamp of the block behind it
+     - proof fails at ``a_stored``, bounded run fails ``a_latency``
+     - ``state_a``
+
+The proof does not cover the stamp of a block on the line
+(``o_block_stamp``), which the top-level decoder runs check through
+``LATENCY``.
 
 Mutants
 -------

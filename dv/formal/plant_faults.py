@@ -34,12 +34,25 @@ FAULTS = [
      "issue_count = 2'(ram_count);",
      "issue_count = '0;",
      "a single word left in the banks is never read"),
+    ("rx_latency", "rtl/msn_rx_latency.sv",
+     "assign pop  = i_word_out && queue_valid_r[head_r] && queue_r[head_r].first_word == taken_r;",
+     "assign pop  = i_word_out && queue_valid_r[head_r];",
+     "a block pops at the next client word instead of its first"),
+    ("rx_latency", "rtl/msn_rx_latency.sv",
+     "head_r <= head_r + 1'b1;",
+     "head_r <= tail_r;",
+     "a pop drops the blocks queued behind it"),
+    ("rx_latency", "rtl/msn_rx_latency.sv",
+     "if (push) queue_r[tail_r] <= '{first_word: announced_r, stamp: parsed_stamp_r};",
+     "if (push) queue_r[tail_r] <= '{first_word: announced_r, stamp: decoded_stamp_r};",
+     "a block is queued with the stamp of the block behind it"),
 ]
 
 SIM_RTL = {
     "beat_queue": ["rtl/msn_pkg.sv", "rtl/msn_frame_beat_queue.sv"],
     "egress_fifo": ["rtl/msn_pkg.sv", "rtl/ram/msn_ram_1r1w.sv", "rtl/msn_rx_egress_fifo.sv"],
     "tx_ingress": ["rtl/msn_pkg.sv", "rtl/ram/msn_ram_1r1w.sv", "rtl/msn_tx_ingress.sv"],
+    "rx_latency": ["rtl/msn_pkg.sv", "rtl/msn_rx_latency.sv"],
 }
 
 
@@ -110,7 +123,7 @@ def check_fault(index, fault, build):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Check that each FIFO harness can fail.")
+    parser = argparse.ArgumentParser(description="Check that each queue harness can fail.")
     parser.add_argument("--build", default="build/formal/faults")
     parser.add_argument("--only", type=int, nargs="*", help="fault numbers to run, from 1")
     args = parser.parse_args()
