@@ -927,12 +927,13 @@ only while an entry is free (the unit's own assertion), a client word leaves
 only when parsed blocks have announced it, and fewer words are outstanding
 than the ordinals count. The unit's assertion forbids a push into a full ring
 even in a cycle in which the head pops, because the pop would then clear the
-valid bit that the push sets. A reset or a synchronous reset may come in any cycle. The proof keeps the
-shipped four entries and cuts stamps to 6 bits in a copy of ``msn_pkg`` and
-word ordinals to 5 bits in a copy of the unit, because at 16 and 10 bits the
-induction step had not ended after ten minutes. The queue only carries these
-fields, so their width leaves its control unchanged. The Verilator run keeps
-the shipped widths and drifts between rates that fill and drain the ring.
+valid bit that the push sets. A reset or a synchronous reset may come in any
+cycle. The proof keeps the shipped four entries and cuts stamps to 6 bits in a
+copy of ``msn_pkg`` and word ordinals to 5 bits in a copy of the unit, because
+at 16 and 10 bits the induction step had not ended after ten minutes with
+yices or bitwuzla. The queue only carries these fields, so their width leaves
+its control unchanged. The Verilator run keeps the shipped widths and drifts
+between rates that fill and drain the ring.
 
 .. list-table::
    :header-rows: 1
@@ -1054,27 +1055,44 @@ ends undecided.
 Coverage and cover points
 -------------------------
 
-``make coverage`` runs the unit testbenches, the SD decoder testbench and both
-top-level test lists again, from the same rules and lists as ``make test``, on
-builds of their own with Verilator line and user coverage. Every run writes its
-own coverage database, and ``verilator_coverage --write`` merges them. The
-report (``coverage.txt`` under the build folder's ``coverage`` folder) gives
-lines and branches hit per RTL file and in total over ``rtl/``, with the
-testbenches left out. A line counts as hit when any instance ran it. The
-branches are the arms of every ``if`` and every case item. The target fails
-when either total is below 90%, when a run wrote no database or when a listed
-cover point was not hit.
+The test run of ``make test`` is also the coverage run. The unit testbenches,
+the SD decoder testbench and both top-level testbenches are built once, with
+Verilator line and user coverage, and every test runs once on them and is
+judged by its own checks. Every run writes its own coverage database, and
+``make test`` ends with the report, which merges them with
+``verilator_coverage --write``. ``make coverage`` runs the report alone over
+the databases of the last ``make test``. ``COVERAGE=0`` builds without
+coverage and skips the report, which ``make mutants`` does for every row.
+
+Only RTL is counted. ``dv/coverage/msn_cov.vlt`` turns coverage off for the
+testbench sources, and the report fails if the merged database holds a line
+or branch point outside ``rtl/``. The report (``coverage.txt`` under the build
+folder's ``coverage`` folder) gives lines and branches hit per RTL file and in
+total over ``rtl/``. A line counts as hit when any instance ran it. The
+branches are the arms of every ``if`` and every case item. The report fails
+``make test`` when either total is below 90%, when a run wrote no database,
+when an RTL module has no coverage point, or when a listed cover point was
+not hit. A test listed in ``dv/tests/known_failures.txt`` whose run wrote no
+database is named in the report and not counted.
 
 Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line, each with
-its reason. An exclusion that excludes nothing fails the target, so none can
-outlive the code it was written for.
+its reason. There are two kinds:
+
+* the ``ifndef SYNTHESIS`` regions of every RTL file, which hold assertions,
+  cover properties and their helper logic;
+* functions that only compute localparams (constant tables such as masks,
+  power tables and mode tables), which run at elaboration and never in
+  simulation.
+
+An exclusion that excludes nothing fails the report, so none can outlive the
+code it was written for.
 
 The cover points are ``cover property`` statements of a checker
-(``dv/coverage/msn_tb_cover_points.sv``) that the coverage build binds into
-``msn_fec_hd``. Each one lands in the database under its own label, and the
-report looks every label of ``dv/coverage/cover_points.txt`` up by name. A
-label that was not hit, is missing from the database or is missing from the
-list fails the target. The HD top-level tests must reach:
+(``dv/coverage/msn_tb_cover_points.sv``) that the HD top-level testbench
+binds into ``msn_fec_hd`` when it is built with coverage. Each one lands in
+the database under its own label, and the report looks every label of
+``dv/coverage/cover_points.txt`` up by name. A label that was not hit, is
+missing from the database or is missing from the list fails the report. The HD top-level tests must reach:
 
 * every HD mode at a transmitted frame start and as the receive mode;
 * a transmit drain towards a larger m and one towards a smaller m, and a

@@ -15,9 +15,9 @@ bmc: depth 16
 smtbmc bitwuzla
 
 # Stamps are cut to 6 bits in a copy of the package and word ordinals to 5 bits in a copy of the
-# unit, because at 16 and 10 bits the induction step had not ended after ten minutes. The queue
-# only carries them, so the widths leave its control unchanged. bmc runs the properties without
-# the state assertions, for the planted faults.
+# unit, because at 16 and 10 bits the induction step had not ended after ten minutes with yices or
+# bitwuzla. The queue only carries them, so the widths leave its control unchanged. bmc runs the
+# properties without the state assertions, for the planted faults.
 [script]
 ! sed 's/localparam int LATENCY_W = [0-9]*;/localparam int LATENCY_W = 6;/' msn_pkg.sv > msn_pkg_stamp6.sv
 ! grep -q "localparam int LATENCY_W = 6;" msn_pkg_stamp6.sv
