@@ -14,6 +14,10 @@ LINT_UNITS :=
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR --x-assign unique \
   --x-initial unique -j $(JOBS)
 
+# Unit and top-level testbenches build with coverage (dv/coverage/coverage.mk). COVERAGE=0 leaves
+# it out, as the mutant rows do.
+COVERAGE ?= 1
+
 # Loops of more than 16 iterations stay loops in the C++ of the HD top-level testbench. Unrolled, the
 # loops over the 64 engines doubled the C++ and raised the front-end memory by half. The C++ is
 # compiled at -O1, which takes about a third longer than -O0 per file, where -Os takes five times
@@ -40,7 +44,7 @@ VERILATOR_HD_HIER := --hierarchical $(HD_SIM_VLT)
 # parallel build can verilate the block twice at once and compile a header that the other run is
 # still writing. Builds with hierarchical blocks therefore verilate without --build, which verilates
 # each block once, and then run the generated makefile: $(call HIER_MAKE,folder,top,make options).
-VERILATOR_HIER := $(subst --binary,--cc --exe --main,$(VERILATOR_SIM))
+VERILATOR_HIER = $(subst --binary,--cc --exe --main,$(VERILATOR_TB))
 HIER_MAKE = $(MAKE) -C $(1) -f V$(2)_hier.mk -j$(JOBS) $(3) hier_build >> $(1)/build.log
 
 SD_F := rtl/msn_fec_sd.f
@@ -59,6 +63,8 @@ UNIT_TESTS := $(filter-out $(SD_UNIT_TESTS) $(SD_ONLY_TESTS),$(basename $(notdir
 .PHONY: conflict-rules all lint elab test unit top test-dec-full lint-sd elab-sd test-sd top-sd regs-header longrun model mutants mutants-draw synth pnr clean formal
 
 all: lint test elab
+
+include dv/coverage/coverage.mk
 
 # LINT
 lint:
@@ -138,10 +144,11 @@ unit: $(addprefix $(BUILD)/unit/,$(addsuffix /run.ok,$(UNIT_TESTS) $(SD_UNIT_TES
 
 # SD units build from their own list, and the encoder reads beats that the model writes.
 $(BUILD)/unit/tb_msn_sd_encoder/run.ok: dv/tb/unit/tb_msn_sd_encoder.sv $(wildcard rtl/*.sv) $(SD_F) \
-    dv/model/msn_sd_model.py dv/model/msn_model.py
+    dv/model/msn_sd_model.py dv/model/msn_model.py $(COV_DEPS)
 	mkdir -p $(BUILD)/unit/tb_msn_sd_encoder
+	rm -f $(BUILD)/unit/tb_msn_sd_encoder/coverage*.dat
 	$(PYTHON) dv/model/msn_sd_model.py --out $(BUILD)/unit/tb_msn_sd_encoder/vectors
-	$(VERILATOR_SIM) $(UNIT_OPTS) -f $(SD_F) $< --top-module tb_msn_sd_encoder -Mdir $(BUILD)/unit/tb_msn_sd_encoder \
+	$(VERILATOR_TB) $(UNIT_OPTS) -f $(SD_F) $< --top-module tb_msn_sd_encoder -Mdir $(BUILD)/unit/tb_msn_sd_encoder \
 	  > $(BUILD)/unit/tb_msn_sd_encoder/build.log
 	$(BUILD)/unit/tb_msn_sd_encoder/Vtb_msn_sd_encoder +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
 	  +vectors=$(BUILD)/unit/tb_msn_sd_encoder/vectors | tee $(BUILD)/unit/tb_msn_sd_encoder/run.log
@@ -150,10 +157,11 @@ $(BUILD)/unit/tb_msn_sd_encoder/run.ok: dv/tb/unit/tb_msn_sd_encoder.sv $(wildca
 
 # The SD engine reads lines that the decoder model has decoded.
 $(BUILD)/unit/tb_msn_sd_engine/run.ok: dv/tb/unit/tb_msn_sd_engine.sv $(wildcard rtl/*.sv) $(SD_F) \
-    dv/model/gen_sd_engine_vectors.py dv/model/msn_sd_decoder_model.py dv/model/msn_sd_channel.py
+    dv/model/gen_sd_engine_vectors.py dv/model/msn_sd_decoder_model.py dv/model/msn_sd_channel.py $(COV_DEPS)
 	mkdir -p $(BUILD)/unit/tb_msn_sd_engine
+	rm -f $(BUILD)/unit/tb_msn_sd_engine/coverage*.dat
 	$(PYTHON) dv/model/gen_sd_engine_vectors.py --out $(BUILD)/unit/tb_msn_sd_engine/vectors
-	$(VERILATOR_SIM) $(UNIT_OPTS) -f $(SD_F) $< --top-module tb_msn_sd_engine -Mdir $(BUILD)/unit/tb_msn_sd_engine \
+	$(VERILATOR_TB) $(UNIT_OPTS) -f $(SD_F) $< --top-module tb_msn_sd_engine -Mdir $(BUILD)/unit/tb_msn_sd_engine \
 	  > $(BUILD)/unit/tb_msn_sd_engine/build.log
 	$(BUILD)/unit/tb_msn_sd_engine/Vtb_msn_sd_engine +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
 	  +vectors=$(BUILD)/unit/tb_msn_sd_engine/vectors | tee $(BUILD)/unit/tb_msn_sd_engine/run.log
@@ -163,8 +171,9 @@ $(BUILD)/unit/tb_msn_sd_engine/run.ok: dv/tb/unit/tb_msn_sd_engine.sv $(wildcard
 # The SD decoder reads blocks that the decoder model has decoded, on three seeds of the line plan.
 $(BUILD)/unit/tb_msn_sd_decoder/run.ok: dv/tb/unit/tb_msn_sd_decoder.sv $(wildcard rtl/*.sv rtl/*/*.sv) \
     $(SD_F) $(SD_SIM_VLT) dv/model/gen_sd_decoder_vectors.py dv/model/msn_sd_decoder_model.py \
-    dv/model/msn_sd_channel.py
+    dv/model/msn_sd_channel.py $(COV_DEPS)
 	mkdir -p $(BUILD)/unit/tb_msn_sd_decoder
+	rm -f $(BUILD)/unit/tb_msn_sd_decoder/coverage*.dat
 	$(PYTHON) dv/model/gen_sd_decoder_vectors.py --out $(BUILD)/unit/tb_msn_sd_decoder/vectors
 	$(VERILATOR_HIER) $(VERILATOR_SD_HIER) -f $(SD_F) $< --top-module tb_msn_sd_decoder \
 	  -Mdir $(BUILD)/unit/tb_msn_sd_decoder > $(BUILD)/unit/tb_msn_sd_decoder/build.log
@@ -181,18 +190,21 @@ $(BUILD)/unit/tb_msn_sd_decoder/run.ok: dv/tb/unit/tb_msn_sd_decoder.sv $(wildca
 # again at 16, where every line-rate case commits in every cycle, as in a truncated period.
 unit: $(BUILD)/unit/tb_msn_hd_window_e16/run.ok
 
-$(BUILD)/unit/tb_msn_hd_window_e16/run.ok: dv/tb/unit/tb_msn_hd_window.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F)
+$(BUILD)/unit/tb_msn_hd_window_e16/run.ok: dv/tb/unit/tb_msn_hd_window.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F) \
+    $(COV_DEPS)
 	mkdir -p $(BUILD)/unit/tb_msn_hd_window_e16
-	$(VERILATOR_SIM) $(UNIT_OPTS) -f $(HD_F) $< --top-module tb_msn_hd_window -GENGINES=16 \
+	rm -f $(BUILD)/unit/tb_msn_hd_window_e16/coverage*.dat
+	$(VERILATOR_TB) $(UNIT_OPTS) -f $(HD_F) $< --top-module tb_msn_hd_window -GENGINES=16 \
 	  -Mdir $(BUILD)/unit/tb_msn_hd_window_e16 > $(BUILD)/unit/tb_msn_hd_window_e16/build.log
 	$(BUILD)/unit/tb_msn_hd_window_e16/Vtb_msn_hd_window +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
 	  | tee $(BUILD)/unit/tb_msn_hd_window_e16/run.log
 	grep -q "^TEST PASSED" $(BUILD)/unit/tb_msn_hd_window_e16/run.log
 	touch $@
 
-$(BUILD)/unit/%/run.ok: dv/tb/unit/%.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F)
+$(BUILD)/unit/%/run.ok: dv/tb/unit/%.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F) $(COV_DEPS)
 	mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR_SIM) $(UNIT_OPTS) -f $(HD_F) $< --top-module $* -Mdir $(BUILD)/unit/$* > $(BUILD)/unit/$*/build.log
+	rm -f $(BUILD)/unit/$*/coverage*.dat
+	$(VERILATOR_TB) $(UNIT_OPTS) -f $(HD_F) $< --top-module $* -Mdir $(BUILD)/unit/$* > $(BUILD)/unit/$*/build.log
 	$(BUILD)/unit/$*/V$* +verilator+rand+reset+2 +verilator+seed+1 +seed=1 | tee $(BUILD)/unit/$*/run.log
 	grep -q "^TEST PASSED" $(BUILD)/unit/$*/run.log
 	touch $@
@@ -215,9 +227,9 @@ $(BUILD)/cases/done: dv/model/gen_cases.py dv/model/gen_mode_cases.py dv/model/m
 
 TB_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh) $(HD_F) dv/tb/tb.f
 
-$(BUILD)/top/Vtb_msn_fec_hd: $(TB_SOURCES) $(HD_SIM_VLT)
+$(BUILD)/top/Vtb_msn_fec_hd: $(TB_SOURCES) $(HD_SIM_VLT) $(COV_DEPS) $(COV_HD_FILES)
 	mkdir -p $(BUILD)/top
-	$(VERILATOR_HIER) $(VERILATOR_HD_HIER) $(HD_SIM_OPTS) -f $(HD_F) -f dv/tb/tb.f --top-module tb_msn_fec_hd \
+	$(VERILATOR_HIER) $(VERILATOR_HD_HIER) $(HD_SIM_OPTS) $(COV_HD_OPTS) -f $(HD_F) -f dv/tb/tb.f --top-module tb_msn_fec_hd \
 	  -GENGINES=$(ENGINES) -Mdir $(BUILD)/top > $(BUILD)/top/build.log
 	$(call HIER_MAKE,$(BUILD)/top,tb_msn_fec_hd,$(HD_CXX_OPTS))
 
@@ -227,7 +239,7 @@ SD_TB_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh) $(SD_F) 
 top-sd: $(BUILD)/top_sd/Vtb_msn_fec_sd
 	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top_sd --jobs $(SIM_JOBS) dv/tests/tests_sd.txt
 
-$(BUILD)/top_sd/Vtb_msn_fec_sd: $(SD_TB_SOURCES) $(SD_SIM_VLT)
+$(BUILD)/top_sd/Vtb_msn_fec_sd: $(SD_TB_SOURCES) $(SD_SIM_VLT) $(COV_DEPS)
 	mkdir -p $(BUILD)/top_sd
 	$(VERILATOR_HIER) $(VERILATOR_SD_HIER) -f $(SD_F) -f dv/tb/tb_sd.f --top-module tb_msn_fec_sd \
 	  -Mdir $(BUILD)/top_sd > $(BUILD)/top_sd/build.log
@@ -317,6 +329,3 @@ formal-prove-%: formal-tools
 	  > $(abspath $(BUILD))/formal/$*/proof.log 2>&1; status=$$?; \
 	  grep -E "\] (DONE|summary: +(engine_0|successful|failed|reached|unreached))" $(abspath $(BUILD))/formal/$*/proof.log; \
 	  exit $$status
-
-# COVERAGE
-include dv/coverage/coverage.mk

@@ -35,6 +35,8 @@ def run_test(test, sim, build, cases):
     plusargs = [arg.replace("{cases}", str(cases)) for arg in plusargs]
     out = build / name
     out.mkdir(parents=True, exist_ok=True)
+    # a coverage build writes the database again, and no earlier one may stand in for it
+    (out / "coverage.dat").unlink(missing_ok=True)
     start = time.time()
     # a test that names +engines=N is stopped by the testbench on a build with another count
     cmd = [str(sim), "+verilator+rand+reset+2", f"+dump={out}"] + plusargs

@@ -123,19 +123,27 @@ def main():
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-points", required=True)
+    parser.add_argument("--known", help="tests listed as known issues, whose failed runs write no database")
     args = parser.parse_args()
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
+    known = set()
+    if args.known:
+        known = {line.split()[0] for line in Path(args.known).read_text().splitlines()
+                 if line.strip() and not line.startswith("#")}
     missing = [dat for dat in args.dats if not Path(dat).is_file()]
+    not_counted = [dat for dat in missing if Path(dat).parent.name in known]
+    missing = [dat for dat in missing if dat not in not_counted]
     if missing:
         for dat in missing:
             print(f"coverage: missing {dat}")
         sys.exit(f"coverage: {len(missing)} of {len(args.dats)} runs wrote no coverage database")
+    dats = [dat for dat in args.dats if dat not in not_counted]
 
     # MERGE
     merged = out / "merged.dat"
-    subprocess.run(["verilator_coverage", "--write", str(merged), *args.dats], check=True,
+    subprocess.run(["verilator_coverage", "--write", str(merged), *dats], check=True,
                    stdout=subprocess.DEVNULL)
     subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"), "--annotate-min",
                     "1", str(merged)], check=True, stdout=subprocess.DEVNULL)
@@ -146,12 +154,15 @@ def main():
     branch_counts = defaultdict(int)
     user_counts = defaultdict(int)
     sources = set()
+    testbench = set()
     for fields, count in points:
         name = source_path(fields.get("f", ""))
         kind = fields.get("t", "")
         if kind == "user" and name == CHECKER:
             user_counts[fields.get("o", "")] += count
+            continue
         if not name.startswith(RTL):
+            testbench.add(name)
             continue
         sources.add(name)
         if kind == "line":
@@ -258,7 +269,11 @@ def main():
         failures.append(f"cover points missing from {args.cover_points}: {' '.join(unlisted)}")
     if unseen:
         failures.append(f"RTL modules without a coverage point: {' '.join(unseen)}")
-    report.append(f"{len(args.dats)} runs merged")
+    if testbench:
+        failures.append(f"coverage points outside {RTL}: {' '.join(sorted(testbench))}")
+    report.append(f"{len(dats)} runs merged")
+    for dat in not_counted:
+        report.append(f"not counted, its test is listed as a known issue: {dat}")
     report.extend(f"FAIL {failure}" for failure in failures)
     report.append("COVERAGE FAILED" if failures else "COVERAGE PASSED")
 

@@ -135,7 +135,8 @@ def report(row, verdict, detail, seconds):
 def run_make(work, made, jobs, build_limit, run_limit):
     target, sim, logs = made
     start = time.time()
-    command = ["make", "BUILD=build", f"JOBS={jobs}", "SIM_JOBS=1", target]
+    # Rows build without coverage, which only slows them and is not a check.
+    command = ["make", "BUILD=build", f"JOBS={jobs}", "SIM_JOBS=1", "COVERAGE=0", target]
     with open(work / "make.log", "w") as log:
         process = subprocess.Popen(command, cwd=work, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
