@@ -10,6 +10,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 RTL = "rtl/"
 CHECKER = "dv/coverage/msn_tb_cover_points.sv"
+# Verilator's wrapper of a hierarchical block, V<module>/<module>.sv in its build folder
+WRAPPER = re.compile(r"(^|/)V(\w+)/\2\.sv$")
 
 
 def parse_dat(path):
@@ -155,11 +157,15 @@ def main():
     user_counts = defaultdict(int)
     sources = set()
     testbench = set()
+    wrappers = defaultdict(int)
     for fields, count in points:
         name = source_path(fields.get("f", ""))
         kind = fields.get("t", "")
         if kind == "user" and name == CHECKER:
             user_counts[fields.get("o", "")] += count
+            continue
+        if WRAPPER.search(name):
+            wrappers[name] += 1
             continue
         if not name.startswith(RTL):
             testbench.add(name)
@@ -231,6 +237,11 @@ def main():
     report.append("exclusions (points excluded)")
     for rule in rules:
         report.append(f"  {rule['text']:64s} {rule['points']:5d}  {rule['reason']}")
+    report.append("")
+
+    report.append("hierarchical block wrappers written by Verilator (points left out)")
+    for name, number in sorted(wrappers.items()):
+        report.append(f"  {name:64s} {number:5d}")
     report.append("")
 
     report.append("cover points")
