@@ -1355,7 +1355,8 @@ All registers are 32 bits wide at word addresses. APB transfers complete in
 the access phase with ``o_pready`` high, except while ``i_rst_n`` is low, when
 ``o_pready`` is low. A transfer to an unmapped address, or to an address with
 ``i_paddr[1:0]`` not zero, completes with ``o_pslverr`` high, reads 0 and
-writes nothing. ``i_pstrb`` masks the bytes of every write, including W1C, W1S
+writes nothing. A write to a RO register completes with ``o_pslverr`` low and
+changes nothing. ``i_pstrb`` masks the bytes of every write, including W1C, W1S
 and write-only registers. Reserved bits read 0.
 
 .. list-table::
@@ -1400,6 +1401,12 @@ and write-only registers. Reserved bits read 0.
      - RW
      - 0
      - same bits as ``IRQ_STATUS``
+   * - 0x018
+     - ``BUILD_ID``
+     - RO
+     - 0x0100_4000 HD, 0x0100_1001 SD
+     - 7:0 ``BUILD`` (0 HD, 1 SD), 15:8 ``ENGINES`` (decoder engines, 64 HD,
+       16 SD), 23:16 ``MINOR``, 31:24 ``MAJOR`` (version 1.0)
    * - 0x020
      - ``TX_CFG``
      - RW
@@ -1540,7 +1547,7 @@ The SD build has no decoding window. ``RX_CFG.WINDOW`` and ``RX_PASSES`` keep
 what is written and read back as in the HD build, but they have no effect. A
 receive set is checked only against the ranges of the configuration limit
 (``WINDOW`` from 5 to 8 and every passes value at least 1), because the SD
-build has no engine count. A set that changes W applies at its frame boundary
+build has no decoding window for its engines to fill. A set that changes W applies at its frame boundary
 like any other, so ``STATUS.RX_CFG_WAIT`` and ``CNT_DECODE_DROP`` read
 0. ``CNT_SD_OVERRUN`` and ``IRQ_STATUS.SD_OVERRUN`` are driven only in the SD
 build, and there ``STATUS.TX_MODE`` reads the SD mode (1) from reset.

@@ -125,7 +125,8 @@ module msn_fec_sd
 
   // REGISTERS AND COUNTERS
   msn_regs #(
-      .BUILD_SD(1)
+      .BUILD_SD(1),
+      .ENGINES (msn_sd_pkg::SD_ENGINES)
   ) u_regs (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

@@ -205,6 +205,25 @@ package msn_pkg;
     IRQ_PRBS_LOSS       = 13
   } irq_index_e;
 
+  // BUILD IDENTIFICATION
+  localparam int ID_BUILD_W = 8;
+  localparam int ID_ENGINES_W = 8;
+  localparam int ID_VERSION_W = 8;
+  localparam logic [ID_VERSION_W-1:0] VERSION_MAJOR = 8'd1;
+  localparam logic [ID_VERSION_W-1:0] VERSION_MINOR = 8'd0;
+
+  typedef enum logic [ID_BUILD_W-1:0] {
+    ID_BUILD_HD = 8'd0,
+    ID_BUILD_SD = 8'd1
+  } id_build_e;
+
+  typedef struct packed {
+    logic [ID_VERSION_W-1:0] major;
+    logic [ID_VERSION_W-1:0] minor;
+    logic [ID_ENGINES_W-1:0] engines;
+    id_build_e               build;
+  } build_id_t;
+
   // RECEIVE ALIGNER STATES
   typedef enum logic [1:0] {
     ALIGN_HUNT    = 2'd0,

@@ -62,6 +62,7 @@ module msn_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h008;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD_ID = 12'h018;
   localparam logic [APB_ADDR_W-1:0] ADDR_TX_CFG = 12'h020;
   localparam logic [APB_ADDR_W-1:0] ADDR_TX_OH_USER = 12'h024;
   localparam logic [APB_ADDR_W-1:0] ADDR_TX_COMMIT = 12'h028;
@@ -82,6 +83,12 @@ module msn_regs
 
   localparam logic [APB_DATA_W-1:0] ID_HD = 32'h4D53_0001;
   localparam logic [APB_DATA_W-1:0] ID_SD = 32'h4D53_0002;
+  localparam build_id_t BUILD_ID = '{
+      major: VERSION_MAJOR,
+      minor: VERSION_MINOR,
+      engines: ID_ENGINES_W'(ENGINES),
+      build: (BUILD_SD != 0) ? ID_BUILD_SD : ID_BUILD_HD
+  };
 
   // FIELD POSITIONS
   localparam int CTRL_TX_SRST = 0;
@@ -225,6 +232,7 @@ module msn_regs
       end
       ADDR_IRQ_STATUS: read_data[IRQ_NUM-1:0] = irq_status_r;
       ADDR_IRQ_ENABLE: read_data[IRQ_NUM-1:0] = irq_enable_r;
+      ADDR_BUILD_ID: read_data = BUILD_ID;
       ADDR_TX_CFG: begin
         read_data[TX_CFG_MODE_LSB+:MODE_W] = tx_shadow_r.mode;
         read_data[TX_CFG_PRBS_EN] = tx_shadow_r.prbs_en;
@@ -430,6 +438,10 @@ module msn_regs
 
   // ASSERTIONS
   // The formatter is kept off below because it splits $past and $stable calls over lines.
+  if (ENGINES >= (1 << ID_ENGINES_W)) begin : g_engines_check
+    $error("ENGINES does not fit BUILD_ID.ENGINES");
+  end
+
   // verilog_format: off
 `ifndef SYNTHESIS
   apb_enable_after_setup_a :

@@ -7,6 +7,7 @@
 #define MSN_REG_STATUS           0x008u
 #define MSN_REG_IRQ_STATUS       0x00Cu
 #define MSN_REG_IRQ_ENABLE       0x010u
+#define MSN_REG_BUILD_ID         0x018u
 #define MSN_REG_TX_CFG           0x020u
 #define MSN_REG_TX_OH_USER       0x024u
 #define MSN_REG_TX_COMMIT        0x028u
@@ -26,6 +27,22 @@
 /* ID */
 #define MSN_ID_HD 0x4D530001u
 #define MSN_ID_SD 0x4D530002u
+
+/* BUILD_ID */
+#define MSN_BUILD_ID_BUILD_SHIFT   0u
+#define MSN_BUILD_ID_BUILD_MASK    0x000000FFu
+#define MSN_BUILD_ID_ENGINES_SHIFT 8u
+#define MSN_BUILD_ID_ENGINES_MASK  0x0000FF00u
+#define MSN_BUILD_ID_MINOR_SHIFT   16u
+#define MSN_BUILD_ID_MINOR_MASK    0x00FF0000u
+#define MSN_BUILD_ID_MAJOR_SHIFT   24u
+#define MSN_BUILD_ID_MAJOR_MASK    0xFF000000u
+#define MSN_BUILD_ID_RESET_HD      0x01004000u
+#define MSN_BUILD_ID_RESET_SD      0x01001001u
+
+/* BUILD_ID.BUILD values */
+#define MSN_BUILD_HD 0u
+#define MSN_BUILD_SD 1u
 
 /* CTRL */
 #define MSN_CTRL_TX_SRST_SHIFT 0u

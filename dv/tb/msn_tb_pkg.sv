@@ -14,6 +14,7 @@ package msn_tb_pkg;
   localparam logic [11:0] REG_STATUS = 12'h008;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h00C;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h010;
+  localparam logic [11:0] REG_BUILD_ID = 12'h018;
   localparam logic [11:0] REG_TX_CFG = 12'h020;
   localparam logic [11:0] REG_TX_OH_USER = 12'h024;
   localparam logic [11:0] REG_TX_COMMIT = 12'h028;
@@ -30,6 +31,8 @@ package msn_tb_pkg;
   localparam logic [11:0] REG_CNT_BASE = 12'h100;
 
   localparam logic [31:0] ID_HD = 32'h4D53_0001;
+  localparam logic [31:0] BUILD_ID_HD = 32'h0100_4000;
+  localparam logic [31:0] BUILD_ID_SD = 32'h0100_1001;
   localparam logic [31:0] TX_CFG_RESET = 32'h0000_0008;
   localparam logic [31:0] RX_CFG_RESET = 32'h0000_6007;
   localparam logic [31:0] RX_PASSES_RESET = 32'h0004_3322;

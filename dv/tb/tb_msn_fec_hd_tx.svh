@@ -294,10 +294,10 @@ task automatic test_regs_reset();
   longint unsigned words;
   logic [11:0] unmapped[10] = '{
       12'h014,
-      12'h018,
       12'h01C,
       12'h04C,
       12'h054,
+      12'h058,
       12'h05C,
       12'h064,
       12'h0FC,
@@ -306,6 +306,7 @@ task automatic test_regs_reset();
   };
   line.mode = READY_ALWAYS;
   check_reset_values();
+  check_build_id(BUILD_ID_HD);
   foreach (unmapped[i]) reg_expect_unmapped(unmapped[i]);
   check_reset_values();
 

@@ -821,3 +821,17 @@ task automatic test_cnt_snapshot();
   run_frames(2.0);
   loopback_finish();
 endtask
+
+// BUILD IDENTIFICATION
+// Writes of all ones, of zero and of each byte alone complete without pslverr and leave the value.
+task automatic check_build_id(logic [31:0] expected);
+  reg_expect(REG_BUILD_ID, expected);
+  reg_write(REG_BUILD_ID, 32'hFFFF_FFFF);
+  reg_expect(REG_BUILD_ID, expected);
+  reg_write(REG_BUILD_ID, 32'h0);
+  reg_expect(REG_BUILD_ID, expected);
+  for (int b = 0; b < 4; b++) begin
+    reg_write(REG_BUILD_ID, ~expected, 4'(1 << b));
+    reg_expect(REG_BUILD_ID, expected);
+  end
+endtask

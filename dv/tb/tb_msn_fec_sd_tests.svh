@@ -40,6 +40,7 @@ task automatic test_regs_reset();
   logic [31:0] status;
 
   check_reset_values();
+  check_build_id(BUILD_ID_SD);
   foreach (unmapped[i]) reg_expect_unmapped(unmapped[i]);
 
   // an HD mode is rejected and nothing is pending

@@ -6,7 +6,7 @@ module tb_msn_regs;
   localparam int RANDOM_ACCESSES = 3000;
   localparam int RX_CFG_TRIALS = 400;
   localparam int ENGINES_HD = 64;
-  localparam int ENGINES_SD = 32;
+  localparam int ENGINES_SD = 16;
 
   // REGISTER MAP
   localparam logic [11:0] A_ID = 12'h000;
@@ -14,6 +14,7 @@ module tb_msn_regs;
   localparam logic [11:0] A_STATUS = 12'h008;
   localparam logic [11:0] A_IRQ_STATUS = 12'h00C;
   localparam logic [11:0] A_IRQ_ENABLE = 12'h010;
+  localparam logic [11:0] A_BUILD_ID = 12'h018;
   localparam logic [11:0] A_TX_CFG = 12'h020;
   localparam logic [11:0] A_TX_OH_USER = 12'h024;
   localparam logic [11:0] A_TX_COMMIT = 12'h028;
@@ -31,6 +32,7 @@ module tb_msn_regs;
 
   localparam logic [31:0] ID_HD = 32'h4D53_0001;
   localparam logic [31:0] ID_SD = 32'h4D53_0002;
+  localparam logic [31:0] BUILD_ID_RESET[2] = '{32'h0100_4000, 32'h0100_1001};  // HD, SD
   localparam logic [31:0] TX_CFG_RESET[2] = '{32'h0000_0008, 32'h0000_0001};  // HD, SD
   localparam logic [31:0] RX_CFG_RESET = 32'h0000_6007;
   localparam logic [31:0] RX_PASSES_RESET = 32'h0004_3322;
@@ -66,13 +68,13 @@ module tb_msn_regs;
   localparam int UNMAPPED_NUM = 24;
   localparam logic [11:0] UNMAPPED[UNMAPPED_NUM] = '{
       12'h014,
-      12'h018,
       12'h01C,
       12'h04C,
       12'h054,
       12'h058,
       12'h05C,
       12'h064,
+      12'h068,
       12'h070,
       12'h0FC,
       12'h180,
@@ -392,6 +394,7 @@ module tb_msn_regs;
   task automatic check_reset_values();
     check_read(A_ID, ID_HD, 0);
     check_read(A_ID, ID_SD, 1);
+    check_read_each(A_BUILD_ID, BUILD_ID_RESET);
     check_read(A_CTRL, 32'h0, 2);
     check_read(A_STATUS, status_expected(1'b0, 1'b0), 2);
     check_read(A_IRQ_STATUS, 32'h0, 2);
@@ -453,6 +456,14 @@ module tb_msn_regs;
 
     // writes to read-only registers change nothing
     write_reg(A_ID, 32'hFFFF_FFFF);
+    write_reg(A_BUILD_ID, 32'hFFFF_FFFF);
+    write_reg(A_BUILD_ID, 32'h0);
+    for (int b = 0; b < 4; b++) begin
+      apb(1'b1, A_BUILD_ID, ~BUILD_ID_RESET[0], 4'(1 << b));
+      for (int d = 0; d < 2; d++) begin
+        expect_bit(read_error[d], 1'b0, "pslverr on a BUILD_ID byte write");
+      end
+    end
     write_reg(A_STATUS, 32'hFFFF_FFFF);
     write_reg(A_TX_ACTIVE, 32'hFFFF_FFFF);
     write_reg(A_RX_ACTIVE, 32'hFFFF_FFFF);
@@ -463,6 +474,7 @@ module tb_msn_regs;
     write_reg(A_CNT_BASE + 12'h008, 32'hFFFF_FFFF);
     check_read(A_ID, ID_HD, 0);
     check_read(A_ID, ID_SD, 1);
+    check_read_each(A_BUILD_ID, BUILD_ID_RESET);
     check_read_each(A_TX_ACTIVE, TX_CFG_RESET);
     check_read(A_RX_ACTIVE, RX_CFG_RESET, 2);
     check_read(A_RX_PASSES_ACTIVE, RX_PASSES_RESET, 2);
@@ -1186,6 +1198,7 @@ module tb_msn_regs;
         default: begin
           randomize_status();
           check_read(A_STATUS, status_expected(1'b0, 1'b0), 2);
+          check_read_each(A_BUILD_ID, BUILD_ID_RESET);
         end
       endcase
     end

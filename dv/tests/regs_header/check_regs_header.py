@@ -10,6 +10,8 @@ ROOT = Path(__file__).resolve().parents[3]
 HEADER = ROOT / "sw" / "msn_fec_regs.h"
 PKG = ROOT / "rtl" / "msn_pkg.sv"
 REGS = ROOT / "rtl" / "msn_regs.sv"
+TOPS = {"HD": ROOT / "rtl" / "msn_fec_hd.sv", "SD": ROOT / "rtl" / "msn_fec_sd.sv"}
+SD_PKG = ROOT / "rtl" / "msn_sd_pkg.sv"
 SPEC = ROOT / "doc" / "interface.rst"
 
 DATA_W = 32
@@ -102,7 +104,7 @@ def header_map(macros):
     irqs = {}
     counters = {}
     resets = {}
-    values = {"RX_STATE": {}, "RX_ROTATION": {}}
+    values = {"RX_STATE": {}, "RX_ROTATION": {}, "BUILD": {}}
     mode = {}
     counter_regs = {}
     used = set()
@@ -124,6 +126,9 @@ def header_map(macros):
             used.add(name)
         elif name.startswith("MSN_RX_ROTATION_") and not name.endswith(("_SHIFT", "_MASK")):
             values["RX_ROTATION"][name[len("MSN_RX_ROTATION_"):]] = value
+            used.add(name)
+        elif name in ("MSN_BUILD_HD", "MSN_BUILD_SD"):
+            values["BUILD"][name[-2:]] = value
             used.add(name)
         elif name.startswith(("MSN_MODE_", "MSN_M_SEL_", "MSN_T_SEL_")):
             mode[name] = value
@@ -232,7 +237,7 @@ def spec_map():
     fields = {}
     resets = {}
     irqs = {}
-    values = {"RX_STATE": {}, "RX_ROTATION": {}}
+    values = {"RX_STATE": {}, "RX_ROTATION": {}, "BUILD": {}}
     for address, name, _access, reset, text_fields in register_table[1:]:
         name = name.replace("`", "")
         if name == "CNT_<name> low" or name == "CNT_<name> high":
@@ -272,6 +277,11 @@ def spec_map():
     match = re.search(r"``RX_ROTATION`` \(([^)]*)\)", status)
     for index, item in enumerate(match.group(1).replace("degrees", "").split(",")):
         values["RX_ROTATION"][item.strip()] = index
+    build_id = next(row[4] for row in register_table if row[1] == "``BUILD_ID``")
+    match = re.search(r"``BUILD`` \(([^)]*)\)", build_id)
+    for item in match.group(1).split(","):
+        value, label = item.split()
+        values["BUILD"][label] = int(value)
     return dict(registers=registers, fields=fields, irqs=irqs, counters=counters, resets=resets,
                 values=values)
 
@@ -390,10 +400,41 @@ def rtl_map():
         resets[("ID", build)] = sv_number(re.search(r"ID_" + build + r" = ([^;]+);", regs).group(1),
                                           constants)
 
+    # BUILD_ID from the package layout, the version constants and the parameters of each top
+    builds = {name[len("ID_BUILD_"):]: value for name, value in enum("id_build_e").items()}
+    build_width = constants[re.search(r"typedef enum logic \[(\w+)-1:0\]\s*\{[^}]*\}\s*id_build_e;",
+                                      pkg).group(1)]
+    members = re.search(r"typedef struct packed \{([^}]*)\}\s*build_id_t;", pkg).group(1)
+    lsb = 0
+    for declaration in reversed(re.findall(r"([^;]+);", members)):
+        member = declaration.split()[-1]
+        width_match = re.search(r"\[(\w+)-1:0\]", declaration)
+        width = constants[width_match.group(1)] if width_match else build_width
+        fields.setdefault("BUILD_ID", {})[member.upper()] = (lsb, width)
+        lsb += width
+    version = {m.group(1): sv_number(m.group(2), constants)
+               for m in re.finditer(r"localparam logic \[\w+-1:0\] VERSION_(MAJOR|MINOR) = ([^;]+);", pkg)}
+    build_choice = re.search(r"build: \(BUILD_SD != 0\) \? ID_BUILD_(\w+) : ID_BUILD_(\w+)", regs)
+    sd_constants = {m.group(1): int(m.group(2))
+                    for m in re.finditer(r"localparam\s+int\s+(\w+)\s*=\s*(\d+);", SD_PKG.read_text())}
+    for build, top_path in TOPS.items():
+        top = top_path.read_text()
+        instance = re.search(r"msn_regs #\((.*?)\) u_regs", top, re.S).group(1)
+        build_sd = int(re.search(r"\.BUILD_SD\s*\((\d+)\)", instance).group(1))
+        engines = re.search(r"\.ENGINES\s*\(([^)]+)\)", instance).group(1).strip()
+        if engines == "ENGINES":
+            engines = int(re.search(r"parameter int ENGINES = (\d+)", top).group(1))
+        else:
+            engines = sd_constants[engines.split("::")[-1]]
+        code = builds[build_choice.group(1) if build_sd else build_choice.group(2)]
+        value = {"MAJOR": version["MAJOR"], "MINOR": version["MINOR"], "ENGINES": engines, "BUILD": code}
+        resets[("BUILD_ID", build)] = sum(value[name] << field[0]
+                                          for name, field in fields["BUILD_ID"].items())
+
     states = {name[len("ALIGN_"):]: value for name, value in enum("align_state_e").items()}
     return dict(registers=registers, fields=fields, irqs=irqs, counters=counters, resets=resets,
                 constants=constants, read_bits=read_bits, states=states, layout=layout, mode_values=mode_values,
-                modes=modes)
+                modes=modes, builds=builds)
 
 
 # CHECKS
@@ -409,6 +450,8 @@ def check(header, spec, rtl):
     compare("RX_STATE value", rtl["states"], header["values"]["RX_STATE"], "RTL", "header")
     compare("RX_ROTATION value", spec["values"]["RX_ROTATION"], header["values"]["RX_ROTATION"],
             "specification", "header")
+    compare("BUILD value", spec["values"]["BUILD"], header["values"]["BUILD"], "specification", "header")
+    compare("BUILD value", rtl["builds"], header["values"]["BUILD"], "RTL", "header")
 
     # Reset values that the header names
     def hex_value(value):
