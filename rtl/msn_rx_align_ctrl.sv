@@ -102,27 +102,38 @@ module msn_rx_align_ctrl
   endfunction
 
   // STATE
-  align_state_e state_r, state_nxt;
-  logic [ROT_W-1:0] rot_r, rot_nxt;
-  m_sel_e m_try_r, m_try_nxt;  // presync distance under test
-  target_t anchor_r, anchor_nxt;  // hunt position
-  logic target_valid_r, target_valid_nxt;
-  target_t target_r, target_nxt;
-  logic [BAD_W-1:0] bad_r, bad_nxt;
-  m_sel_e frame_m_r, frame_m_nxt;
-  logic len_pending_r, len_pending_nxt;
-  logic resume_r, resume_nxt;  // next hunt takes only candidates that start in the word
-  m_sel_e len_m_r, len_m_nxt;
-  logic                    frame_start_nxt;
-  logic   [LINE_POS_W-1:0] frame_pos_nxt;
-  logic                    loss_nxt;
-  logic                    gained_nxt;
+  align_state_e                  state_r;
+  align_state_e                  state_nxt;
+  logic         [     ROT_W-1:0] rot_r;
+  logic         [     ROT_W-1:0] rot_nxt;
+  m_sel_e                        m_try_r;  // presync distance under test
+  m_sel_e                        m_try_nxt;
+  target_t                       anchor_r;  // hunt position
+  target_t                       anchor_nxt;
+  logic                          target_valid_r;
+  logic                          target_valid_nxt;
+  target_t                       target_r;
+  target_t                       target_nxt;
+  logic         [     BAD_W-1:0] bad_r;
+  logic         [     BAD_W-1:0] bad_nxt;
+  m_sel_e                        frame_m_r;
+  m_sel_e                        frame_m_nxt;
+  logic                          len_pending_r;
+  logic                          len_pending_nxt;
+  logic                          resume_r;  // hunt only candidates starting in the word
+  logic                          resume_nxt;
+  m_sel_e                        len_m_r;
+  m_sel_e                        len_m_nxt;
+  logic                          frame_start_nxt;
+  logic         [LINE_POS_W-1:0] frame_pos_nxt;
+  logic                          loss_nxt;
+  logic                          gained_nxt;
 
   // FRAME START OF THE TRACKED FRAME
-  logic                    start_here;
-  logic   [LINE_POS_W-1:0] start_pos;
-  logic                    len_request;
-  m_sel_e                  len_request_m;
+  logic                          start_here;
+  logic         [LINE_POS_W-1:0] start_pos;
+  logic                          len_request;
+  m_sel_e                        len_request_m;
 
   // The alignment word may end one word after its frame starts.
   always_comb begin

@@ -1,4 +1,4 @@
-// Additive block scrambler sequence for one beat, a linear map of the 23-bit state at its first bit.
+// Additive scrambler sequence of one beat as a linear map of the 23-bit state.
 module msn_tx_scrambler
   import msn_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Scrambler state at the next beat: the state advanced by one beat of information bits of the mode.
+// Scrambler state advanced by one beat of information bits of the given mode.
 module msn_tx_scrambler_step
   import msn_pkg::*;
 (

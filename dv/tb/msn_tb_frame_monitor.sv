@@ -68,7 +68,9 @@ module msn_tb_frame_monitor
   function automatic int started_before(longint limit);
     int started;
     started = 0;
-    for (int i = segment_first; i < frames.size(); i++) if (frames[i].start_edge < limit) started++;
+    for (int i = segment_first; i < frames.size(); i++) begin
+      if (frames[i].start_edge < limit) started++;
+    end
     if (frame_start < segment_bits && start_word_edge(frame_start) < limit) started++;
     return started;
   endfunction

@@ -102,7 +102,9 @@ module msn_tb_synd_invariant #(
   function automatic int rows_of(int m);
     int rows;
     rows = 1;
-    for (int k = 1; k <= BEAT_ROWS; k++) if (k * m <= BEAT_W && m % k == 0) rows = k;
+    for (int k = 1; k <= BEAT_ROWS; k++) begin
+      if (k * m <= BEAT_W && m % k == 0) rows = k;
+    end
     return rows;
   endfunction
 
@@ -282,14 +284,18 @@ module msn_tb_synd_invariant #(
           column_dirty[ev.commit_slot][pos-m] = 1'b1;
           // the store leaves a pair that does not exist without the crossing term
           if (!ev.next_valid) begin
-            for (int p = 0; p < PAIRS; p++) if (column_slot[p] == ev.commit_slot) untrack(p);
+            for (int p = 0; p < PAIRS; p++) begin
+              if (column_slot[p] == ev.commit_slot) untrack(p);
+            end
           end
         end else begin
           window_bits[ev.prev_slot][pos][j] ^= 1'b1;
           row_dirty[ev.prev_slot][pos]  = 1'b1;
           column_dirty[ev.prev_slot][j] = 1'b1;
           if (!ev.prev_valid) begin
-            for (int p = 0; p < PAIRS; p++) if (row_slot[p] == ev.prev_slot) untrack(p);
+            for (int p = 0; p < PAIRS; p++) begin
+              if (row_slot[p] == ev.prev_slot) untrack(p);
+            end
           end
         end
       end
@@ -312,7 +318,9 @@ module msn_tb_synd_invariant #(
 
   // CHECK ANSWER
   function automatic bit masked_nonzero(int p, synd_t mask);
-    for (int j = 0; j < M_MAX; j++) if ((recomputed(p, j) & mask) != '0) return 1'b1;
+    for (int j = 0; j < M_MAX; j++) begin
+      if ((recomputed(p, j) & mask) != '0) return 1'b1;
+    end
     return 1'b0;
   endfunction
 

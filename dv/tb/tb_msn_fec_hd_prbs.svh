@@ -1,7 +1,7 @@
 // PRBS31 reference checker, error injection after the decoder and the end-to-end PRBS test.
 
 // PRBS31 REFERENCE
-// Follows the checker rules of the specification on every client word once enabled.
+// Checks every client word once enabled, with the lock and reload rules of the checker.
 localparam int PRBS_LOSS_RUN = 64;  // consecutive errored words that force a reload
 
 bit prbs_ref_on = 1'b0;

@@ -5,7 +5,9 @@ task automatic test_tx_modes();
   mode_t order[$];
   int    drains;
   order.push_back(MODE_RESET);
-  for (int i = 0; i < 15; i++) if (hd_mode(i) != MODE_RESET) order.push_back(hd_mode(i));
+  for (int i = 0; i < 15; i++) begin
+    if (hd_mode(i) != MODE_RESET) order.push_back(hd_mode(i));
+  end
 
   client.mode   = SOURCE_SATURATE;
   client.enable = 1'b1;

@@ -1,4 +1,4 @@
-// Transmit frame tracker, line error placement, PRBS31 reference and the register tests of the SD top.
+// Transmit frames, line errors, PRBS31 reference and register tests of the SD testbench.
 
 // TRANSMIT FRAMES
 // Frame heads on the transmit line, one segment per reset of the transmit path. A frame is
@@ -212,7 +212,7 @@ task automatic flip_garbage(longint frame);
 endtask
 
 // PRBS31 REFERENCE
-// Follows the checker rules of the specification on every client word once enabled.
+// Checks every client word once enabled, with the lock and reload rules of the checker.
 localparam int PRBS_LOSS_RUN = 64;  // consecutive errored words that force a reload
 
 bit                    prbs_ref_on = 1'b0;

@@ -57,7 +57,7 @@ module tb_msn_hd_encoder;
   beat_item_t            send_q             [       $];
   beat_item_t            expect_q           [       $];
 
-  // GF(2^10) FROM THE SPECIFICATION
+  // GF(2^10) REFERENCE
   logic       [GF_M-1:0] alpha_pow          [GF_ORDER];
 
   initial begin

@@ -115,9 +115,9 @@ module tb_msn_perf_mon;
     end
   endtask
 
-  // The specification gives no counter preset, so the two halves are forced just below 2^64 while
-  // nothing is added, and the reference takes the same values. The unit's own check that no
-  // increment is lost would see the jump, so assertions are off for those cycles.
+  // The counters have no preset, so the two halves are forced just below 2^64 while nothing is
+  // added, and the reference takes the same values. The unit's own check that no increment is
+  // lost would see the jump, so assertions are off for those cycles.
   task automatic load_near_wrap();
     logic [CNT_NUM-1:0][CNT_W/2-1:0] low;
     logic [CNT_NUM-1:0][CNT_W/2-1:0] high;

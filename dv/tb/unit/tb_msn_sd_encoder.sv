@@ -80,7 +80,7 @@ module tb_msn_sd_encoder;
     $fclose(fd);
   endtask
 
-  // GF(2^8) FROM THE SPECIFICATION
+  // GF(2^8) REFERENCE
   logic [SD_GF_M-1:0] alpha_pow[GF_ORDER];
 
   initial begin

@@ -134,7 +134,7 @@ module tb_msn_tx_gearbox #(
     return '{t_sel: t_sel_e'($urandom_range(2)), m_sel: m_sel_e'(index), code: CODE_HD};
   endfunction
 
-  // Bits past the beat length are filled at random some of the time; they must not reach the line.
+  // Bits past the beat length are sometimes filled at random and must not reach the line.
   task automatic queue_frame(mode_t mode);
     beat_item_t item;
     int m;
