@@ -1405,8 +1405,8 @@ and write-only registers. Reserved bits read 0.
      - ``BUILD_ID``
      - RO
      - 0x0100_4000 HD, 0x0100_1001 SD
-     - 7:0 ``BUILD`` (0 HD, 1 SD), 15:8 ``ENGINES`` (decoder engines, 64 HD,
-       16 SD), 23:16 ``MINOR``, 31:24 ``MAJOR`` (version 1.0)
+     - 7:0 ``BUILD`` (0 HD, 1 SD), 15:8 ``ENGINES`` (decoder engines of the
+       build, 64 HD, 16 SD), 23:16 ``MINOR``, 31:24 ``MAJOR`` (version 1.0)
    * - 0x020
      - ``TX_CFG``
      - RW

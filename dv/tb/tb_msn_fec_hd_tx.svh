@@ -308,7 +308,8 @@ task automatic test_regs_reset();
   };
   line.mode = READY_ALWAYS;
   check_reset_values();
-  check_build_id(BUILD_ID_HD);
+  // a build with fewer engines reads its own count
+  check_build_id({BUILD_ID_HD[31:16], 8'(ENGINES), BUILD_ID_HD[7:0]});
   foreach (unmapped[i]) reg_expect_unmapped(unmapped[i]);
   check_reset_values();
 
