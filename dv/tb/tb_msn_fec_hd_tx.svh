@@ -5,7 +5,9 @@ task automatic test_tx_modes();
   mode_t order[$];
   int    drains;
   order.push_back(MODE_RESET);
-  for (int i = 0; i < 15; i++) if (hd_mode(i) != MODE_RESET) order.push_back(hd_mode(i));
+  for (int i = 0; i < 15; i++) begin
+    if (hd_mode(i) != MODE_RESET) order.push_back(hd_mode(i));
+  end
 
   client.mode   = SOURCE_SATURATE;
   client.enable = 1'b1;
@@ -294,10 +296,10 @@ task automatic test_regs_reset();
   longint unsigned words;
   logic [11:0] unmapped[10] = '{
       12'h014,
-      12'h018,
       12'h01C,
       12'h04C,
       12'h054,
+      12'h058,
       12'h05C,
       12'h064,
       12'h0FC,
@@ -306,6 +308,8 @@ task automatic test_regs_reset();
   };
   line.mode = READY_ALWAYS;
   check_reset_values();
+  // a build with fewer engines reads its own count
+  check_build_id({BUILD_ID_HD[31:16], 8'(ENGINES), BUILD_ID_HD[7:0]});
   foreach (unmapped[i]) reg_expect_unmapped(unmapped[i]);
   check_reset_values();
 

@@ -1,4 +1,4 @@
-// Transmit frame tracker, line error placement, PRBS31 reference and the register tests of the SD top.
+// Transmit frames, line errors, PRBS31 reference and register tests of the SD testbench.
 
 // TRANSMIT FRAMES
 // Frame heads on the transmit line, one segment per reset of the transmit path. A frame is
@@ -212,7 +212,7 @@ task automatic flip_garbage(longint frame);
 endtask
 
 // PRBS31 REFERENCE
-// Follows the checker rules of the specification on every client word once enabled.
+// Checks every client word once enabled, with the lock and reload rules of the checker.
 localparam int PRBS_LOSS_RUN = 64;  // consecutive errored words that force a reload
 
 bit                    prbs_ref_on = 1'b0;
@@ -820,4 +820,18 @@ task automatic test_cnt_snapshot();
   client.enable = 1'b1;
   run_frames(2.0);
   loopback_finish();
+endtask
+
+// BUILD IDENTIFICATION
+// Writes of all ones, of zero and of each byte alone complete without pslverr and leave the value.
+task automatic check_build_id(logic [31:0] expected);
+  reg_expect(REG_BUILD_ID, expected);
+  reg_write(REG_BUILD_ID, 32'hFFFF_FFFF);
+  reg_expect(REG_BUILD_ID, expected);
+  reg_write(REG_BUILD_ID, 32'h0);
+  reg_expect(REG_BUILD_ID, expected);
+  for (int b = 0; b < 4; b++) begin
+    reg_write(REG_BUILD_ID, ~expected, 4'(1 << b));
+    reg_expect(REG_BUILD_ID, expected);
+  end
 endtask
