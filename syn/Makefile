@@ -7,7 +7,9 @@ UNITS ?= msn_regs msn_perf_mon msn_tx_ingress msn_frame_builder msn_hd_encoder m
   msn_rx_aligner msn_rx_deframer msn_rx_egress msn_hd_engine msn_hd_scheduler
 HD_UNITS := msn_hd_syndrome_store msn_hd_engine_array msn_hd_window
 SD_UNITS := msn_sd_encoder msn_sd_engine msn_sd_decoder
-BLOCKS ?= msn_regs msn_perf_mon msn_tx_gearbox msn_rx_aligner msn_hd_engine
+BLOCKS ?= msn_regs msn_perf_mon msn_hd_scheduler msn_hd_engine msn_hd_conflict_record \
+  msn_hd_window_bank msn_hd_window_band_row msn_sd_eng_algebra msn_sd_eng_syndrome msn_sd_eng_select \
+  msn_sd_eng_metric
 
 # BLACK BOXES
 # A module listed for a unit is synthesized once as a unit of its own and kept as a black box
@@ -167,10 +169,28 @@ $(addprefix $(WORK)/,$(addsuffix /repaired.rpt,$(REPAIR_UNITS))): $(WORK)/%/repa
 	mv $@.tmp $@
 
 # LAYOUT
-# The flow reads BLOCKS as its own list of hardened macros, so it is cleared for each run.
+# Each block is laid out on its own from the same config and SDC, and syn/pnr_report.tcl then
+# reads the results of the flow. A block that stops early still gets its line, with the last
+# step it finished, and fails. The flow reads BLOCKS as its own list of hardened macros, so it
+# is cleared for each run. Detailed routing of the register block on eight threads ran out of
+# 4 GB, so the layout runs on PNR_CORES threads.
+PNR_CORES ?= 4
+pnr_flow = cd $(WORK)/$(1) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(PROJECT_ROOT)/syn/config.mk DESIGN_NAME=$(1) WORK_HOME=$(WORK)/$(1) BLOCKS= \
+  FILE_LIST=$(or $(FILE_LIST_$(1)),rtl/msn_fec_hd.f) NUM_CORES=$(PNR_CORES) $(PNR_ARGS_$(1))
+
 pnr: $(addprefix pnr-,$(BLOCKS))
+	cat $(foreach unit,$(BLOCKS),$(WORK)/$(unit)/pnr.rpt) > $(WORK)/pnr_summary.txt
+	cat $(WORK)/pnr_summary.txt
 
 pnr-%:
 	mkdir -p $(WORK)/$*
-	cd $(WORK)/$* && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PROJECT_ROOT)/syn/config.mk \
-	  DESIGN_NAME=$* WORK_HOME=$(WORK)/$* BLOCKS= $(PNR_ARGS_$*)
+	-$(call pnr_flow,$*) > $(WORK)/$*/pnr.log 2>&1
+	$(MAKE) pnr-report-$*
+
+# Reads a finished block without running any step of the flow.
+pnr-report-%:
+	$(call pnr_flow,$*) RUN_SCRIPT=$(PROJECT_ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
+	  run 2>&1 | grep "^PNR $* " > $(WORK)/$*/pnr.rpt.tmp; \
+	  status=$$?; cat $(WORK)/$*/pnr.rpt.tmp; [ $$status = 0 ] && ! grep -q FAILED $(WORK)/$*/pnr.rpt.tmp
+	mv $(WORK)/$*/pnr.rpt.tmp $(WORK)/$*/pnr.rpt

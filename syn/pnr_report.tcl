@@ -1,0 +1,88 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set unit $::env(DESIGN_NAME)
+
+proc fail { message } {
+  puts "PNR $::unit FAILED $message"
+  exit 1
+}
+
+proc read_text { path } {
+  if { ![file readable $path] } {
+    fail "missing [file tail $path]"
+  }
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+# STEP LOGS
+# A step log is renamed from its .tmp name and closed by the time line when the step ends.
+set steps {1_1_yosys_canonicalize 1_2_yosys 1_synth 2_1_floorplan 2_2_floorplan_macro
+  2_3_floorplan_tapcell 2_4_floorplan_pdn 3_1_place_gp_skip_io 3_2_place_iop 3_3_place_gp
+  3_4_place_resized 3_5_place_dp 4_1_cts 5_1_grt 5_2_route 5_3_fillcell 6_1_fill 6_report}
+set last_step none
+set seconds 0.0
+set peak_kb 0
+foreach step $steps {
+  set path $::env(LOG_DIR)/$step.log
+  if { ![file exists $path] } {
+    break
+  }
+  set pattern {Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.}
+  if { ![regexp -line $pattern [read_text $path] -> hours minutes secs kb] } {
+    fail "step=$last_step unparsed time line in $step.log"
+  }
+  scan "0$hours $minutes $secs" "%d %d %f" hours minutes secs
+  set seconds [expr { $seconds + 3600 * $hours + 60 * $minutes + $secs }]
+  set peak_kb [expr { max($peak_kb, $kb) }]
+  set last_step $step
+}
+set usage [format "time=%.1fmin peak=%.2fGB" [expr { $seconds / 60 }] [expr { $peak_kb / 1048576.0 }]]
+if { $last_step ne "6_report" } {
+  fail "step=$last_step $usage"
+}
+
+# ROUTER VIOLATIONS
+set matches [regexp -all -inline {Number of violations = (\d+)\.} [read_text $::env(LOG_DIR)/5_2_route.log]]
+if { [llength $matches] == 0 } {
+  fail "step=$last_step no violation count in 5_2_route.log"
+}
+set violations [lindex $matches end]
+
+# CELLS
+load_design 6_final.odb 6_final.sdc
+set cells 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  switch [[$inst getMaster] getType] {
+    CORE {
+      incr cells
+    }
+    BLOCK {
+      incr macros
+    }
+  }
+}
+
+# SLACK AT EACH CORNER
+# The flow extracts one set of parasitics, which is read for every corner.
+set_propagated_clock [all_clocks]
+set spef $::env(RESULTS_DIR)/6_final.spef
+if { ![file readable $spef] } {
+  fail "step=$last_step missing 6_final.spef"
+}
+read_spef $spef
+set slacks {}
+foreach check {setup hold} min_max {-max -min} {
+  foreach corner $::env(CORNERS) {
+    set slack [sta::worst_slack -corner $corner $min_max]
+    if { ![string is double -strict $slack] || abs($slack) > 1e6 } {
+      fail "step=$last_step no $check path at $corner"
+    }
+    lappend slacks [format "%s_%s=%.0f" $check [string tolower $corner] $slack]
+  }
+}
+
+puts "PNR $unit step=$last_step cells=$cells macros=$macros [join $slacks] drc=$violations $usage"
