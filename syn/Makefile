@@ -179,6 +179,12 @@ pnr_flow = cd $(WORK)/$(1) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PROJECT_ROOT)/syn/config.mk DESIGN_NAME=$(1) WORK_HOME=$(WORK)/$(1) BLOCKS= \
   FILE_LIST=$(or $(FILE_LIST_$(1)),rtl/msn_fec_hd.f) NUM_CORES=$(PNR_CORES) $(PNR_ARGS_$(1))
 
+# Die size
+# The bank macro is 33.6 um tall with a 2 um halo, more than the side of a square die at 50% use.
+# The band row has about 3,100 ports, which need the edge of a die at 30% use.
+PNR_ARGS_msn_hd_window_bank := CORE_UTILIZATION=20
+PNR_ARGS_msn_hd_window_band_row := CORE_UTILIZATION=30
+
 pnr: $(addprefix pnr-,$(BLOCKS))
 	cat $(foreach unit,$(BLOCKS),$(WORK)/$(unit)/pnr.rpt) > $(WORK)/pnr_summary.txt
 	cat $(WORK)/pnr_summary.txt
