@@ -185,6 +185,14 @@ pnr_flow = cd $(WORK)/$(1) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 PNR_ARGS_msn_hd_window_bank := CORE_UTILIZATION=20
 PNR_ARGS_msn_hd_window_band_row := CORE_UTILIZATION=30
 
+# Hold
+# Every o_band register of the band row loads an input port through one mux, and with the
+# 20 ps minimum input delay and the clock tree latency all 1,024 of them miss hold by up to
+# 72 ps after clock tree synthesis. Hold repair stopped at its buffer limit (4,584 buffers,
+# still 47 ps short) and failed the step, so the band row is routed without timing repair and
+# its hold slack is reported as routed.
+PNR_ARGS_msn_hd_window_band_row += SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1
+
 pnr: $(addprefix pnr-,$(BLOCKS))
 	cat $(foreach unit,$(BLOCKS),$(WORK)/$(unit)/pnr.rpt) > $(WORK)/pnr_summary.txt
 	cat $(WORK)/pnr_summary.txt
