@@ -174,7 +174,9 @@ $(addprefix $(WORK)/,$(addsuffix /repaired.rpt,$(REPAIR_UNITS))): $(WORK)/%/repa
 # step it finished, and fails. The flow reads BLOCKS as its own list of hardened macros, so it
 # is cleared for each run. Detailed routing of the register block on eight threads ran out of
 # 4 GB, so the layout runs on PNR_CORES threads.
+# PNR_TARGET names a flow target to stop at (grt stops after global routing).
 PNR_CORES ?= 4
+PNR_TARGET ?=
 pnr_flow = cd $(WORK)/$(1) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PROJECT_ROOT)/syn/config.mk DESIGN_NAME=$(1) WORK_HOME=$(WORK)/$(1) BLOCKS= \
   FILE_LIST=$(or $(FILE_LIST_$(1)),rtl/msn_fec_hd.f) NUM_CORES=$(PNR_CORES) $(PNR_ARGS_$(1))
@@ -192,6 +194,9 @@ PNR_ARGS_msn_hd_window_band_row := CORE_UTILIZATION=30
 # still 47 ps short) and failed the step, so the band row is routed without timing repair and
 # its hold slack is reported as routed.
 PNR_ARGS_msn_hd_window_band_row += SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1
+# The first sort level of the select stage loads its 1,024 magnitude inputs in the same way
+# (1,536 endpoints, 200 ps short), and hold repair stopped at 6,780 buffers.
+PNR_ARGS_msn_sd_eng_select := SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1
 
 pnr: $(addprefix pnr-,$(BLOCKS))
 	cat $(foreach unit,$(BLOCKS),$(WORK)/$(unit)/pnr.rpt) > $(WORK)/pnr_summary.txt
@@ -199,7 +204,7 @@ pnr: $(addprefix pnr-,$(BLOCKS))
 
 pnr-%:
 	mkdir -p $(WORK)/$*
-	-$(call pnr_flow,$*) > $(WORK)/$*/pnr.log 2>&1
+	-$(call pnr_flow,$*) $(PNR_TARGET) > $(WORK)/$*/pnr.log 2>&1
 	$(MAKE) pnr-report-$*
 
 # Reads a finished block without running any step of the flow.
