@@ -7,7 +7,8 @@ UNITS ?= msn_regs msn_perf_mon msn_tx_ingress msn_frame_builder msn_hd_encoder m
   msn_rx_aligner msn_rx_deframer msn_rx_egress msn_hd_engine msn_hd_scheduler
 HD_UNITS := msn_hd_syndrome_store msn_hd_engine_array msn_hd_window
 SD_UNITS := msn_sd_encoder msn_sd_engine msn_sd_decoder
-BLOCKS ?= msn_regs msn_perf_mon msn_hd_scheduler msn_hd_engine msn_hd_conflict_record \
+# Layout blocks. The conflict record (83,818 cells) and anything larger do not fit in memory.
+BLOCKS ?= msn_regs msn_perf_mon msn_hd_scheduler msn_hd_engine \
   msn_hd_window_bank msn_hd_window_band_row msn_sd_eng_algebra msn_sd_eng_syndrome msn_sd_eng_select \
   msn_sd_eng_metric
 
