@@ -251,7 +251,8 @@ Weaknesses
 * The SD decoder starts a period 24 cycles after the next frame start and
   assumes the deframer has delivered the last beat of the block by then
   (assertion ``a_complete_at_tick``). It held in every SD top-level test, at
-  frame spacings of 124 and 126.7 cycles and in a burst at full line rate.
+  frame spacings of 124 and 126.7 cycles and in the bursts of 3 and 20 frames
+  at full line rate (``sd_overrun`` and ``sd_overrun_long``).
 * The SD decoder needs the first beat of a block no earlier than 9 cycles
   after its frame start and the last no earlier than 64 (assertions
   ``a_first_beat_late`` and ``a_last_beat_late``). The deframer delivers the
