@@ -21,9 +21,11 @@ COVERAGE ?= 1
 # Loops of more than 16 iterations stay loops in the C++ of the HD top-level testbench. Unrolled, the
 # loops over the 64 engines doubled the C++ and raised the front-end memory by half. The C++ is
 # compiled at -O1, which takes about a third longer than -O0 per file, where -Os takes five times
-# as long.
+# as long. Cold code (constructors, settle and the coverage set-up) stays at Verilator's -O0,
+# because gcc optimizes cold functions for size. The coverage set-up, one function of 28,000 calls,
+# took over 14 minutes of CPU at -O1 against 20 s at -O0.
 HD_SIM_OPTS := --unroll-count 16
-HD_CXX_OPTS := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+HD_CXX_OPTS := OPT_FAST=-O1 OPT_GLOBAL=-O1
 
 # Unit testbenches compile their C++ at -O1 too, because at Verilator's default -Os the engine array
 # testbench took 23 minutes on two jobs, against 13 minutes at -O1, most of it in one settle function

@@ -85,16 +85,28 @@ Not built or not run yet
   ``.ci/run`` near its hour). All 30 passed on the current tree, with the
   ``LATENCY`` reads of the decoder runs checked, in 20 minutes at eight jobs
   including the build.
-* ``make coverage`` runs outside CI. It reruns every list of ``make test``
-  with line, branch and cover-point coverage and passed its first full run
-  with lines at 2,569 of 2,574 (99.8%), branches at 1,107 of 1,116 (99.2%) and
-  all 51 cover points hit. It took about 2 hours 8 minutes with its three
-  groups run one after another (about 55 minutes with them in parallel), so
-  adding it to ``.ci/run`` would take the run well past its hour. Those
-  figures predate the change that leaves testbench code out of the line
-  counters, which was run only on ``tb_msn_rx_aligner``. The unhit branches
-  are in ``msn_hd_window_out`` (``first_beat_lead``), ``msn_frame_sequencer``,
-  ``msn_rx_egress_descramble`` and ``msn_sd_dec_schedule``.
+* ``make test`` is also the coverage run, and it has not yet run in full
+  since that change. ``make coverage`` ran over the databases of the unit
+  testbenches (without the two window builds), the SD decoder testbench, the
+  21 SD top-level tests and 21 of the 118 HD top-level tests, named in
+  ``COV_DATS`` on the command line: lines 2,566 of 2,574 (99.7%),
+  branches 1,106 of 1,116 (99.1%) and 35 of 51 cover points hit, the other
+  16 belonging to HD tests that were not run. The unhit lines and branches
+  are in ``msn_hd_window_out`` (``first_beat_lead``), ``msn_rx_egress_slots``
+  (three lines), ``msn_frame_sequencer``, ``msn_rx_egress_descramble`` and
+  ``msn_sd_dec_schedule``.
+* That run also found line points of the cover-point checker's own functions
+  in the HD databases. ``dv/coverage/msn_cov.vlt`` now turns coverage off for
+  ``dv/coverage/`` as well. A small Verilator build showed that a cover
+  property keeps its point under that rule, but the HD testbench has not been
+  rebuilt with it.
+* Coverage slows the simulations: on the same runs side by side, an HD
+  top-level test took 12% to 33% longer and an SD top-level test about twice
+  as long (CPU time of ``sd_lock`` 15.1 s against 7.3 s). ``make
+  test-dec-full`` and ``make longrun`` use the same HD build and so run with
+  coverage too. ``make mutants`` builds its rows with ``COVERAGE=0``.
+* The engine array testbench built with coverage peaked at 4.2 GB in its
+  largest process, against 2.9 GB without.
 * ``make formal`` runs in CI beside the mutants. Its store proof, by
   k-induction (depth 6, one task per component index), shows that the
   syndromes the store holds equal a running sum of the syndrome contributions

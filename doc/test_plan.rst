@@ -1087,6 +1087,39 @@ its reason. There are two kinds:
 An exclusion that excludes nothing fails the report, so none can outlive the
 code it was written for.
 
+Coverage adds little to the HD build and slows the simulations. We measured
+the builds with ``/usr/bin/time -v`` on the shared machine while other jobs
+ran (load 15 to 35), so only the figures of one row compare with each other.
+The HD testbench compiles its cold code at ``-O0`` (Makefile, ``HD_CXX_OPTS``),
+because the coverage set-up, one function of 28,000 calls, took over 14
+minutes of CPU at ``-O1`` and 20 s at ``-O0``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Target
+     - With coverage
+     - Without coverage
+     - Peak memory (with, without)
+   * - ``$(BUILD)/top/Vtb_msn_fec_hd``, ``JOBS=4``
+     - 26 min 23 s, 836 s CPU
+     - 29 min 9 s, 910 s CPU
+     - 1.73 GB, 1.70 GB
+   * - ``$(BUILD)/top_sd/Vtb_msn_fec_sd``, ``JOBS=2``
+     - 21 min 5 s, 564 s CPU
+     - 10 min 56 s, 425 s CPU
+     - 0.91 GB, 0.91 GB
+   * - ``tb_msn_hd_engine_array`` build and run, ``JOBS=2``
+     - 19 min 23 s, 802 s CPU
+     - not measured
+     - 4.2 GB, not measured
+
+Run side by side on the two builds, the HD tests ``tx_modes``,
+``rx_loopback`` and ``dec_256_2_2e3`` took 294, 180 and 189 s with coverage
+against 264, 150 and 168 s without, and the SD tests ``sd_dec_5p0``,
+``sd_irq`` and ``sd_lock`` took 495, 206 and 103 s against 261, 109 and 47 s.
+
 The cover points are ``cover property`` statements of a checker
 (``dv/coverage/msn_tb_cover_points.sv``) that the HD top-level testbench
 binds into ``msn_fec_hd`` when it is built with coverage. Each one lands in
