@@ -97,9 +97,9 @@ Not built or not run yet
   ``msn_sd_dec_schedule``.
 * That run also found line points of the cover-point checker's own functions
   in the HD databases. ``dv/coverage/msn_cov.vlt`` now turns coverage off for
-  ``dv/coverage/`` as well. A small Verilator build showed that a cover
-  property keeps its point under that rule, but the HD testbench has not been
-  rebuilt with it.
+  ``dv/coverage/`` as well. Verilated with it at 8 engines, the HD testbench
+  gave the checker's 51 cover points and no other point outside ``rtl/``, but
+  the 64-engine testbench has not been built and run with it.
 * Coverage slows the simulations: on the same runs side by side, an HD
   top-level test took 12% to 33% longer and an SD top-level test about twice
   as long (CPU time of ``sd_lock`` 15.1 s against 7.3 s). ``make
