@@ -1089,10 +1089,12 @@ code it was written for.
 
 Coverage adds little to the HD build and slows the simulations. We measured
 the builds with ``/usr/bin/time -v`` on the shared machine while other jobs
-ran (load 15 to 35), so only the figures of one row compare with each other.
-The HD testbench compiles its cold code at ``-O0`` (Makefile, ``HD_CXX_OPTS``),
-because the coverage set-up, one function of 28,000 calls, took over 14
-minutes of CPU at ``-O1`` and 20 s at ``-O0``.
+ran (load 15 to 35), so the wall times carry the load of the moment and the
+CPU times compare better. The HD testbench compiles its cold code at ``-O0``
+(Makefile, ``HD_CXX_OPTS``), because the coverage set-up, one function of
+28,000 calls, took over 14 minutes of CPU at ``-O1`` and 20 s at ``-O0``. The
+HD build without coverage in the table is the tree before that change, with
+its cold code at ``-O1``.
 
 .. list-table::
    :header-rows: 1
