@@ -227,8 +227,16 @@ Weaknesses
 * Crossings into a pair entry cleared by a chain restart are dropped for
   L_D + 2 cycles by ``msn_hd_decoder``. ``tb_msn_hd_syndrome_store`` applies
   the same drop in its own reference and requires such crossings on every
-  seed, so it tests the store under the drop but not the drop logic itself,
-  which only the top-level tests reach.
+  seed, so it tests the store under the drop but not the drop logic itself.
+  The cover point ``cp_restart_crossing_drop`` is hit by no top-level test,
+  so ``make coverage`` reports it as missed and fails. On a line without
+  gaps the first beat of a block comes before the first slot of the period
+  that pairs its predecessor's rows, so no such decode is in flight when the
+  entry is cleared. A header split by a line gap delays that beat, but
+  ``rx_mode_split_header`` has no line errors, so its decodes commit no
+  flip. A run of the 43 ``rx_mode``, ``rx_case`` and ``dec_`` tests with a
+  printing checker bound to the drop showed no dropped commit at all. A
+  split-header case with line errors is needed.
 * The stored-syndrome checker stops comparing a neighbour pair when a commit
   marks it as not existing, so a flag cleared in error is caught only by the
   output comparison with the model.
