@@ -236,7 +236,18 @@ Weaknesses
   ``rx_mode_split_header`` has no line errors, so its decodes commit no
   flip. A run of the 43 ``rx_mode``, ``rx_case`` and ``dec_`` tests with a
   printing checker bound to the drop showed no dropped commit at all. A
-  split-header case with line errors is needed.
+  local case (not in the suite) with the same plan, block bit errors at
+  3e-3 and a gap of 70 cycles inside the header dropped five commits, three
+  of them with row-half flips, so a split-header case with line errors and a
+  gap of about 62 to 74 cycles at m = 320 would hit it. That case fails on
+  the next item.
+* With a header split by a gap and line errors, the HD decoder model issues
+  no slot of the old mode's last period between c(n) + D_P and E(n), while
+  the specification (HD decoder, Schedule) issues them and counts their
+  drops in ``CNT_DECODE_DROP``. A local split-header case at m = 320 with
+  block bit errors at 3e-3 reads 32 drops against 29 from the model, with
+  gaps of 55 and 400 cycles. ``rx_mode_split_header`` has no line errors and
+  is not affected.
 * The stored-syndrome checker stops comparing a neighbour pair when a commit
   marks it as not existing, so a flag cleared in error is caught only by the
   output comparison with the model.
