@@ -30,11 +30,12 @@ Not built or not run yet
   applied before sync, and the sets one pass and one block above it are
   rejected under traffic. Sets rejected before sync (idle line, hunt and
   presync) are tested in ``rx_cfg_early``.
-* ``rx_cfg_early``, ``rx_mode_restart_hdr_err`` and
-  ``rx_mode_restart_hdr_dec`` are new and have not run yet on the HD top
-  build, because that build did not get a slot of the shared build machine
-  in time. Their expected values and the decoder model rule they check pass
-  the model tests (``make test`` runs them in ``dv/model``).
+* ``rx_mode_restart_hdr_err`` and ``rx_mode_restart_hdr_dec`` passed on
+  the HD top build at 64 engines (``dv/run_tests.py`` on their rows, outside
+  ``make top``). ``rx_cfg_early`` fails at its first step, before any
+  commit, because the testbench's own limit check finds the set it means to
+  reject (idle line, W = 4) legal, so the test has not checked the design
+  yet.
 * The syndrome store meets 450 MHz by 597 ps before placement only without
   its commit unit, and the full HD top has not been synthesized. The commit
   unit was synthesized on its own (1,606,750 cells, 16,043 flops), but its
@@ -248,8 +249,27 @@ Weaknesses
 * Crossings into a pair entry cleared by a chain restart are dropped for
   L_D + 2 cycles by ``msn_hd_decoder``. ``tb_msn_hd_syndrome_store`` applies
   the same drop in its own reference and requires such crossings on every
-  seed, so it tests the store under the drop but not the drop logic itself,
-  which only the top-level tests reach.
+  seed, so it tests the store under the drop but not the drop logic itself.
+  The cover point ``cp_restart_crossing_drop`` is hit by no top-level test,
+  so ``make coverage`` reports it as missed and fails. On a line without
+  gaps the first beat of a block comes before the first slot of the period
+  that pairs its predecessor's rows, so no such decode is in flight when the
+  entry is cleared. A header split by a line gap delays that beat, but
+  ``rx_mode_split_header`` has no line errors, so its decodes commit no
+  flip. A run of the 43 ``rx_mode``, ``rx_case`` and ``dec_`` tests with a
+  printing checker bound to the drop showed no dropped commit at all. A
+  local case (not in the suite) with the same plan, block bit errors at
+  3e-3 and a gap of 70 cycles inside the header dropped five commits, three
+  of them with row-half flips, so a split-header case with line errors and a
+  gap of about 62 to 74 cycles at m = 320 would hit it. That case fails on
+  the next item.
+* With a header split by a gap and line errors, the HD decoder model issues
+  no slot of the old mode's last period between c(n) + D_P and E(n), while
+  the specification (HD decoder, Schedule) issues them and counts their
+  drops in ``CNT_DECODE_DROP``. A local split-header case at m = 320 with
+  block bit errors at 3e-3 reads 32 drops against 29 from the model, with
+  gaps of 55 and 400 cycles. ``rx_mode_split_header`` has no line errors and
+  is not affected.
 * The stored-syndrome checker stops comparing a neighbour pair when a commit
   marks it as not existing, so a flag cleared in error is caught only by the
   output comparison with the model.
