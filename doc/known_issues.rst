@@ -1,15 +1,24 @@
 Known issues
 ============
 
-Each line is a feature not built or not run yet, a missed target, a test that
-fails, or a weakness found by a review, a probe or by reasoning. Tests listed
-here run in ``make test`` or in the outside-CI targets named below, and the
-failing ones are named in ``dv/tests/known_failures.txt``, so their failure
-does not fail the run.
+Each line is a feature not built or not run, a missed target, a test that
+fails, a check that is skipped or waived, or a weakness found by a review, a
+probe or by reasoning. Tests listed here run in ``make test`` or in the
+targets outside CI named below, and the failing ones are named in
+``dv/tests/known_failures.txt``, so their failure does not fail the run.
 
-Not built or not run yet
-------------------------
+Tests not run or not in CI
+--------------------------
 
+* Every HD top-level test builds with 64 engines. In the last full run of
+  ``.ci/run`` on record, all 118 HD and 21 SD top-level tests of the lists of
+  that time passed at product size. Tests added to the lists since then
+  (among them ``rx_cfg_early``, ``rx_mode_restart_hdr_err``,
+  ``rx_mode_restart_hdr_dec`` and the second SD seeds) are not in that count.
+* ``make test-dec-full`` (the 30 lowest and highest error rates of the
+  decoder runs), ``make longrun``, ``make conflict-rules``, ``make synth`` and
+  ``make pnr`` run outside CI, to keep ``.ci/run`` near its hour. The 30
+  decoder runs passed in their last run, with the ``LATENCY`` reads checked.
 * The SD build has no long run. Every SD top-level test runs on two seeds.
   The second (``<name>_s2``) also takes another line offset, and a rotation
   of 180 degrees except in ``sd_regs_reset_s2`` and ``sd_dec_4p35_s2``.
@@ -21,99 +30,24 @@ Not built or not run yet
   client word. The errored blocks are therefore kept frames away from each
   change, and the words that the checker takes or leaves in the last cycles
   before a change are not tested.
-* Every HD top-level test builds with 64 engines, and the 16-engine top
-  build is gone. In the latest dry run of ``.ci/run``, on a clean clone with
-  the RTL and tests of the final tree, all 118 HD and 21 SD top-level tests
-  passed, the 13 added HD tests (``rx_rate_w8_<m>_<t>`` and
-  ``rx_mode_lost_noisy``) among them.
-* ``rx_cfg_limit_<m>`` now takes its legal path: the set at the limit is
-  applied before sync, and the sets one pass and one block above it are
-  rejected under traffic. Sets rejected before sync (idle line, hunt and
-  presync) are tested in ``rx_cfg_early``.
-* ``rx_cfg_early``, ``rx_mode_restart_hdr_err`` and
-  ``rx_mode_restart_hdr_dec`` are new and have not run yet on the HD top
-  build, because that build did not get a slot of the shared build machine
-  in time. Their expected values and the decoder model rule they check pass
-  the model tests (``make test`` runs them in ``dv/model``).
-* The syndrome store meets 450 MHz by 597 ps before placement only without
-  its commit unit, and the full HD top has not been synthesized. The commit
-  unit was synthesized on its own (1,606,750 cells, 16,043 flops), but its
-  timing run ran out of the 7 GB limit, so ``make synth
-  UNITS=msn_hd_syndrome_store`` stops at that step and the store's figure
-  comes from its steps run outside the target with the commit unit as a stub. The paths
-  from the commit unit into the groups and the shell are not timed, and the
-  commit unit maps with a single ABC round. A group built from 64 copies of a
-  one-unit module also synthesized, but Verilator could not compile the store
-  testbench built from it in useful time, so it is not in the design.
-* The window plane, band and whole window meet 450 MHz in ``make synth
-  UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"`` only after
-  OpenROAD ``repair_design -pre_placement`` has buffered the nets that fan out
-  to their 1,024 bank and 64 row models. The plane then has 1,185 ps, the band
-  675 ps and the whole window 853 ps of slack, the last on a register path of
-  30 levels from the output unit to a fill read enable of the column plane.
-  Before repair the plane and the window miss by 13,781 ps and the band by
-  396 ps. Placement has not been run, so wire loads are not in these figures,
-  and the buffer trees (9,447 buffers in a plane, 161,097 in the whole
-  window) will change once the banks are placed.
-* The timing run gives inputs their 30% budget as one path delay limit from
-  all data inputs, not as an input delay on each port, because OpenSTA did not
-  finish a unit with tens of thousands of input delays. The path reports show
-  a ``max_delay`` of 1,554 ps in place of an input external delay. Hold paths
-  from inputs take a matching minimum delay limit but are not reported. The
-  repair step uses the same budget. On the SD output unit it made the same
-  repair as before (no buffer, no resizing), and the SD buffers and decoder
-  have not been repaired again.
-* The engine array meets 450 MHz by 84 ps in ``make synth``, on the flush input
-  with its 30% port budget through a conflict record. The conflict record on
-  its own meets it by 894 ps, timed without port budgets because it has no
-  registers.
-* The SD units have figures from ``make synth UNITS="msn_sd_engine
-  msn_sd_decoder msn_sd_encoder"`` (table in the README), with the engine
-  built from its five stage modules. Every SD unit meets 450 MHz before
-  placement. The engine has 667 ps and the encoder 631 ps of slack. The
-  buffers, the output unit and the decoder, measured by ``make synth
-  UNITS="msn_sd_dec_output msn_sd_dec_buffers msn_sd_decoder"``, have
-  1,259 ps, 844 ps and 576 ps, since their macro enables and addresses are
-  registered for each group of at most 16 macros. They used to miss the
-  period by up to 18,120 ps on one cell that drove every macro of a RAM
-  wrapper. None of these units has been placed, so wire loads are not in the
-  figures, and the layout flow has not been run on them.
-* ``make pnr`` has run on ``msn_regs`` only. The other blocks in its list
-  (``msn_perf_mon``, ``msn_tx_gearbox``, ``msn_rx_aligner``, ``msn_hd_engine``)
-  have not been laid out, and the gate-level test of a synthesized netlist has
-  not been run.
 * ``tb_msn_hd_engine_array`` runs at 16 engines, for the reason given in the
-  test plan. The unit testbenches build with fully unrolled loops, as before,
-  and compile their C++ at ``-O1``.
-* The 45 decoder runs at the product configuration (``dec_<m>_<t>_<rate>``,
-  every HD mode at W = 7 and two passes over 100 frames at three error rates)
-  are split between ``make test`` (the 15 middle rates, which pass) and
-  ``make test-dec-full`` (the 30 lowest and highest rates, outside CI, to keep
-  ``.ci/run`` near its hour). All 30 passed on the current tree, with the
-  ``LATENCY`` reads of the decoder runs checked, in 20 minutes at eight jobs
-  including the build.
-* ``make test`` is also the coverage run, and it has not yet run in full
-  since that change. ``make coverage`` ran over the databases of the unit
-  testbenches (without the two window builds), the SD decoder testbench, the
-  21 SD top-level tests and 21 of the 118 HD top-level tests, named in
-  ``COV_DATS`` on the command line: lines 2,566 of 2,574 (99.7%),
-  branches 1,106 of 1,116 (99.1%) and 35 of 51 cover points hit, the other
-  16 belonging to HD tests that were not run. The unhit lines and branches
-  are in ``msn_hd_window_out`` (``first_beat_lead``), ``msn_rx_egress_slots``
-  (three lines), ``msn_frame_sequencer``, ``msn_rx_egress_descramble`` and
-  ``msn_sd_dec_schedule``.
-* That run also found line points of the cover-point checker's own functions
-  in the HD databases. ``dv/coverage/msn_cov.vlt`` now turns coverage off for
-  ``dv/coverage/`` as well. Verilated with it at 8 engines, the HD testbench
-  gave the checker's 51 cover points and no other point outside ``rtl/``, but
-  the 64-engine testbench has not been built and run with it.
-* Coverage slows the simulations: on the same runs side by side, an HD
-  top-level test took 12% to 33% longer and an SD top-level test about twice
-  as long (CPU time of ``sd_lock`` 15.1 s against 7.3 s). ``make
+  test plan.
+* The gate-level test of a synthesized netlist has not been run.
+* ``make test`` is also the coverage run, and the coverage figures are those
+  of the README. The lines and branches left unhit in the coverage runs so far
+  are in ``msn_hd_window_out`` (``first_beat_lead``),
+  ``msn_rx_egress_slots``, ``msn_frame_sequencer``,
+  ``msn_rx_egress_descramble`` and ``msn_sd_dec_schedule``. That the
+  cover-point checker adds no line point of its own was checked on an
+  8-engine build. On the 64-engine build the report fails if it does.
+* Coverage slows the simulations. An HD top-level test takes 12% to 33%
+  longer and an SD top-level test about twice as long. ``make
   test-dec-full`` and ``make longrun`` use the same HD build and so run with
   coverage too. ``make mutants`` builds its rows with ``COVERAGE=0``.
-* The engine array testbench built with coverage peaked at 4.2 GB in its
-  largest process, against 2.9 GB without.
+
+Proofs
+------
+
 * ``make formal`` runs in CI beside the mutants. Its store proof, by
   k-induction (depth 6, one task per component index), shows that the
   syndromes the store holds equal a running sum of the syndrome contributions
@@ -121,11 +55,56 @@ Not built or not run yet
   E = 2 and T_MAX = 2. That this running sum equals the syndrome recomputed
   from the window data is checked only in the Verilator run of the same
   harness, because every solver tried stalled at step 3 or 4 on the
-  recomputation. The transmit ingress, the egress FIFO and the beat queue are
-  proved to keep order and to lose or duplicate nothing, the ingress with
-  8-bit client words and the egress FIFO with 8 entries, and the block queue
-  of ``msn_rx_latency`` with 6-bit stamps and 5-bit word ordinals. Their full
+  recomputation.
+* The transmit ingress, the egress FIFO and the beat queue are proved to keep
+  order and to lose or duplicate nothing, the ingress with 8-bit client words
+  and the egress FIFO with 8 entries, and the block queue of
+  ``msn_rx_latency`` with 6-bit stamps and 5-bit word ordinals. Their full
   width and shipped depth are checked in simulation only.
+
+Synthesis and layout
+--------------------
+
+* Every unit is synthesized and timed on its own, with 30% of the period as
+  the budget of each input and output. The paths between units have not been
+  timed with their real drivers and loads. The full tops are not synthesized
+  or timed as one, because the HD build is several million cells: the whole
+  window has 3,352,282 cells and the engine array 3,102,522 (SD decoder
+  6,228,911). The handshakes that pass through units combinationally (about
+  1.1 ns for the longer chain, added up from the unit reports) and the
+  fan-out of ``i_flush`` of the engine array, which comes straight from the
+  ``RX_SRST`` flop of the register block, are therefore untimed.
+* All figures are before placement. Clocks are ideal and the ASAP7 libraries
+  have no wire load model, so only pin loads count. The encoder stall enable
+  reaches 59,017 flops with 839 ps of slack, and the engine array meets the
+  period by 84 ps on ``i_flush`` with its port budget through a conflict
+  record. Wire delay will take part of these margins.
+* The input budget is one path delay limit from all data inputs, not an input
+  delay on each port, because OpenSTA did not finish a unit with tens of
+  thousands of input delays. The path reports show a ``max_delay`` of
+  1,554 ps in place of an input external delay. Hold paths from inputs take a
+  matching minimum delay limit but are not reported.
+* The syndrome store and its commit unit have the figures that the synthesis
+  table of the README gives them. Before the commit unit took the error
+  locations from the engines (design review, R6-2), its timing run ran out of
+  7 GB, and the paths from it into the groups and the shell were untimed.
+* The window plane, band and whole window meet 450 MHz only after OpenROAD
+  ``repair_design -pre_placement`` has buffered the nets that fan out to their
+  1,024 bank and 64 row models. Before repair the plane and the window miss by
+  13,781 ps and the band by 396 ps. The buffer trees (9,447 buffers in a
+  plane, 161,097 in the whole window) will change once the banks are placed.
+* ``repair_design`` reported slew violations on 64 nets of the SD buffers, 16
+  of the SD output unit and 83 of the SD decoder, and inserted no buffer
+  before placement. The buffers and the decoder have not been repaired again
+  since the input budget took its present form.
+* The full tops cannot be laid out on this machine, and neither can the
+  large units (the conflict record, 83,818 cells, and anything larger). ``make
+  pnr`` lays out the smaller blocks of its list one at a time. A block of that
+  list without a row in the layout table of the README has not been laid out.
+* The window flip planes use 28% of each ``fakeregfile_128x64`` macro, and
+  the SD decoder buffers 35% of theirs (640 macros). The ASAP7
+  ``fakeregfile_128x64`` Verilog model in the platform is the single-port one,
+  and the polarity of its enables is assumed active high.
 
 Failing tests
 -------------
@@ -187,9 +166,7 @@ checks out.
 * M39, M40 and M41 (engine array) are killed.
 
 The proof times below are those of ``dv/mutants/run_mutants.py --only``,
-the runner of ``make mutants``. The hour-long runs without lemmas were made
-outside the runner with ABC's signal correspondence and PDR, on a machine whose load
-average was near 20 on 8 cores.
+the runner of ``make mutants``.
 
 ===  ==========================  =====  ==========================================
 Row  Module                      Tasks  Result
@@ -202,19 +179,13 @@ M20  ``msn_rx_aligner``          2      PASS in 197 s (k-induction, yices)
 M08  ``msn_tx_ingress``          1      PASS in 138 s (k-induction, Bitwuzla)
 ===  ==========================  =====  ==========================================
 
-In the latest dry run of ``.ci/run`` (table as it was before M08, M20 and
-M52 were proved), ``make mutants`` took 19 minutes at eight jobs, 60 minutes
-of row time in all. An engine array row took 7 to 8 minutes and the eqy
-proof of M47 7.5 minutes.
-
 Weaknesses
 ----------
 
 * ``make elab`` elaborates the HD top at 64 engines with the engine, the
   conflict record, the syndrome group and the window flip plane as black
   boxes, and checks each of them once on its own. A combinational loop
-  through the ports of a black box is not seen. The HD part passed in 4
-  minutes with a peak of 5.0 GB.
+  through the ports of a black box is not seen.
 * Only the engine is verilated as a hierarchical block in the HD top-level
   build. Verilator 5.052 verilates a parameterized ``hier_block`` on its own,
   but the final run ignores its library and compiles every instance again (an
@@ -224,9 +195,6 @@ Weaknesses
   count, which the top and the unit testbenches set, and the syndrome group
   (8) also runs at GF(2^4) in the formal check, so all three keep their
   parameters and are compiled per instance.
-* The engine array meets 450 MHz before placement with 84 ps of slack, on a
-  path from ``i_flush`` with a 30% port budget through a conflict record. The
-  top level has to check that budget.
 * Every block whose own header was a header error is output as
   uncorrectable, and so is the block before it when the two form a pair. A
   block that decoded correctly is therefore marked when its own header or the
@@ -257,17 +225,11 @@ Weaknesses
   configuration at 64 engines, so one more cycle in the fill path fires
   ``band_due_a``. The bound script copies the output leads and the fill
   policy from the RTL as typed-in constants, and a 606-phase sweep showed they agree today.
-* The window flip planes use 28% of each ``fakeregfile_128x64`` macro, and
-  the SD decoder buffers 35% of theirs (640 macros). Neither has been through
-  layout.
 * The window store has no read-modify-write forwarding. It relies on the
   scheduler never touching one flip word twice within two cycles, which the
   assertion ``flip_word_spacing_a`` checks on its inputs.
 * The deframer's header decision has no spare cycle before the block starts
   (guarded by an assertion).
-* ``i_flush`` of the engine array comes straight from the ``RX_SRST`` flop of
-  the register block through ports only. Its fan-out at the top level has
-  not been timed.
 * The SD decoder starts a period 24 cycles after the next frame start and
   assumes the deframer has delivered the last beat of the block by then
   (assertion ``a_complete_at_tick``). It held in every SD top-level test, at
@@ -293,8 +255,7 @@ Weaknesses
   word and loses the first frames after the release. The words from the
   relock on are compared in order.
 * The DR-1 stress test (m = 256, W = 5, three passes at 6e-3) drops 3,805
-  of 30,946 decodes (12%) under the agreeing conflict rule, against 46%
-  under the earlier rule, and matches the model bit for bit. A position
+  of 30,946 decodes (12%) and matches the model bit for bit. A position
   recorded twice in one record cannot occur in operation, so that row of the
   rule is reached only in the engine array testbench, which drives the
   decision directly.
@@ -311,15 +272,11 @@ Weaknesses
 * The counter wrap test forces the two halves of a ``msn_perf_mon`` counter
   below 2^64, with assertions off for those cycles, because the specification
   gives no preset. It names two registers of the module body.
-* The ASAP7 ``fakeregfile_128x64`` Verilog model in the platform is the
-  single-port one, and the polarity of its enables is assumed active high.
 * The SD engine is about 483,000 generic cells (16 would be about 7.7 M). The
   SD scale factors were tuned on 24 to 40 blocks per setting and are not
   checked against a published curve.
 * The register header test reads the RTL constants with regular expressions,
   so a restructure of ``msn_regs`` stops it with an error.
-* The encoder's stall enable reaches 59,017 flops with 839 ps of slack before
-  placement. Wire delay will take part of it.
 * The ``rx_mode_*`` cases read ``IRQ_STATUS.RX_MODE_CHANGE`` every few
   cycles. The specification gives the frame at which the receiver switches
   but not the cycle in which the bit is set, so each switch is only placed
