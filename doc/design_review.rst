@@ -11,11 +11,14 @@ and synthesis of the syndrome store found R6-2.
 
 The table keeps each failing case, its severity, the fix now in the
 specification and the tests or runs that reach it. Where part of a case is
-reached by no test, the row says that it is not covered. A named test has not
-necessarily passed on the current design, because the HD top-level list has
-not yet run in full on the 64-engine build. The known issues document says
-which tests have run and which fail, and the test plan says which targets run
-outside CI.
+reached by no test, the row says that it is not covered. A named test runs in
+``make test`` unless the row names another target, and every HD top-level
+test runs at the product size of 64 engines. In the last full run of
+``.ci/run`` on record, all 118 HD and 21 SD top-level tests of the lists of
+that time passed. Tests added since then (``rx_cfg_early``,
+``rx_mode_restart_hdr_err``, ``rx_mode_restart_hdr_dec`` and the second SD
+seeds among them) are not in that count. The known issues document names any
+test that fails, and the test plan says which targets run outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -81,7 +84,7 @@ outside CI.
        every cycle under random ingest and commits. ``dec_dr5_320_3``
        (m = 320, W = 5, four passes, E = 64) runs the invariant checker on the
        whole window (``+synd_check``). ``tb_msn_hd_scheduler`` checks the
-       output start of every block. ``make formal`` (outside CI) proves the
+       output start of every block. ``make formal`` proves the
        store against a running syndrome sum at GF(2^4), m = 6 and 8.
    * - DR-6
      - SD with two buffers must run six dependent half-iterations in one
@@ -351,8 +354,9 @@ outside CI.
        repeats of one component with and without a discard, a recording that
        is not its own, and the decision driven directly with doubles and a
        third recording after a double. Assertion ``a_commit_unchanged``.
-       Top level: ``dec_dr1_256_4``, ``dec_dr2_flight``, ``dec_dr2_same``
-       at E = 64, not run yet with this rule.
+       Top level: ``dec_dr1_256_4``, ``dec_dr2_flight`` and
+       ``dec_dr2_same`` at E = 64 match the decoder model bit for bit under
+       this rule, and ``dec_dr1_256_4`` drops 3,805 of 30,946 decodes (12%).
    * - R6-1
      - An SD line at full rate for more than three frames (frame starts 102
        or 103 cycles apart). Passed blocks kept the 112-cycle spacing of the
@@ -396,4 +400,6 @@ outside CI.
        ``a_element_of_position``, ``make formal`` (store proof with the
        element as an input under contract) and the ``dec_`` tests at E = 64.
        Synthesis: ``make synth UNITS=msn_hd_synd_commit`` and
-       ``UNITS=msn_hd_syndrome_store``.
+       ``UNITS=msn_hd_syndrome_store``. Their figures on the current RTL are
+       those of the synthesis table in the README, and the known issues say
+       which paths of the store are timed.
