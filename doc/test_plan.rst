@@ -17,6 +17,12 @@ relies on the engine count carries ``+engines=64``, and the testbench stops it
 on a build with another count. ``make test-dec-full`` runs the rest of the
 decoder error rates on the same build, outside CI.
 
+The HD top-level testbench needs about 1.7 GB and from about 8 minutes on an
+idle machine to half an hour on a loaded one to build. It verilates the HD
+engine once as a hierarchical block (``rtl/msn_hd_sim.vlt``) for its 64
+instances, and the SD testbenches verilate the SD engine once in the same way
+(``rtl/msn_sd_sim.vlt``). ``make elab`` needs about 5 GB for the HD top.
+
 Reference model
 ---------------
 
@@ -100,11 +106,9 @@ Unit testbenches
        in the same-cycle read, the DR-1 repeat, the drop on more than two
        recorded positions, the pair-1 discard, the zero half, flush; reports
        the drop rate (DR-11). It stays at 16 engines because its build at 64,
-       with the syndrome store it contains, passed 4.2 GB in Verilator with
-       the engine verilated once and was ended by the out-of-memory killer,
-       while CI builds the unit testbenches six at a time beside lint and the
-       top-level tests. The top-level decoder tests run the array at 64
-       engines.
+       with the syndrome store it contains, needs more memory than CI has
+       for it beside the other builds. The top-level decoder tests run the
+       array at 64 engines.
    * - ``tb_msn_hd_scheduler``
      - slot, sweep and pass order, truncation, pair existence, flywheel at
        loss, mode change, output start at the fixed offset and the block's
@@ -428,10 +432,8 @@ Test                Rate    Uncorrectable blocks  Output bit errors
 
 ``make test`` runs the middle rate of each mode. The lowest and highest rates
 are listed in ``dv/tests/tests_dec_full.txt`` and run with ``make
-test-dec-full``, outside CI. The 30 runs of ``make test-dec-full`` took
-4,054 s in all, 47 s to 288 s each with the model check, and 24 minutes at
-three jobs on a loaded shared machine. At eight jobs they alone would fill
-more than half of the quarter hour that CI leaves for the HD list.
+test-dec-full``, outside CI. A run takes 47 s to 288 s with its model
+check, and the 30 runs take about 20 minutes at eight jobs with the build.
 
 Tests with a legal receive set
 ------------------------------
@@ -564,11 +566,7 @@ exceptions).
        ``CNT_UNCORR``, and the latency of every block fixed. No transmit
        underrun and ``o_tx_tready`` never low. On the noiseless line every
        client word taken arrives, and exactly the words of passed blocks are
-       marked. On the decoder from before the 80-cycle spacing, a first form
-       of the test (its burst starting one word later) was stopped by the
-       decoder's assertions in all four runs, and with assertions off
-       (``+verilator+noassert``) the noiseless run lost four blocks (180 words)
-       without a mark, which both the testbench and the model reported
+       marked
    * - ``sd_loss``
      - a three-sample slip, loss and relock with blocks in the decoder
    * - ``sd_srst``
@@ -736,12 +734,7 @@ runs it in its last step, beside the mutants. A missing tool, a failed
 simulation, a failed or undecided induction, or a cover point not reached
 fails the target. The proofs take two solver processes at a time.
 
-``make formal`` took 7 min 34 s in all on two cores, run alone and without
-ccache. The syndrome store proof took 5 min 14 s of it, the three FIFO proofs
-72 s and the four Verilator builds and runs about 70 s. The latency block
-queue came later. Its Verilator run and proof took about a minute on their own
-(``make formal-sim-rx_latency formal-prove-rx_latency``), on a machine busy
-with other jobs.
+``make formal`` takes about ten minutes on two cores.
 
 Syndrome store
 ~~~~~~~~~~~~~~
@@ -942,7 +935,7 @@ assertion each time:
        step 6
      - ``stored_a``
    * - Egress FIFO: the last word is read only once another word follows it
-     - induction fails at ``a_stored`` (at ``b_stored`` in an earlier run),
+     - induction fails at ``a_stored`` ,
        bounded run fails ``a_in_time`` at step 4
      - ``stored_a``
    * - Transmit ingress: the second fetched word repeats the first
@@ -1156,40 +1149,11 @@ its reason. There are two kinds:
 An exclusion that excludes nothing fails the report, so none can outlive the
 code it was written for.
 
-Coverage adds little to the HD build and slows the simulations. We measured
-the builds with ``/usr/bin/time -v`` on the shared machine while other jobs
-ran (load 15 to 35), so the wall times carry the load of the moment and the
-CPU times compare better. The HD testbench compiles its cold code at ``-O0``
-(Makefile, ``HD_CXX_OPTS``), because the coverage set-up, one function of
-28,000 calls, took over 14 minutes of CPU at ``-O1`` and 20 s at ``-O0``. The
-HD build without coverage in the table is the tree before that change, with
-its cold code at ``-O1``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 22 22 22
-
-   * - Target
-     - With coverage
-     - Without coverage
-     - Peak memory (with, without)
-   * - ``$(BUILD)/top/Vtb_msn_fec_hd``, ``JOBS=4``
-     - 26 min 23 s, 836 s CPU
-     - 29 min 9 s, 910 s CPU
-     - 1.73 GB, 1.70 GB
-   * - ``$(BUILD)/top_sd/Vtb_msn_fec_sd``, ``JOBS=2``
-     - 21 min 5 s, 564 s CPU
-     - 10 min 56 s, 425 s CPU
-     - 0.91 GB, 0.91 GB
-   * - ``tb_msn_hd_engine_array`` build and run, ``JOBS=2``
-     - 19 min 23 s, 802 s CPU
-     - not measured
-     - 4.2 GB, not measured
-
-Run side by side on the two builds, the HD tests ``tx_modes``,
-``rx_loopback`` and ``dec_256_2_2e3`` took 294, 180 and 189 s with coverage
-against 264, 150 and 168 s without, and the SD tests ``sd_dec_5p0``,
-``sd_irq`` and ``sd_lock`` took 495, 206 and 103 s against 261, 109 and 47 s.
+Coverage slows the simulations. An HD top-level test takes 12% to 33% longer
+with it and an SD top-level test about twice as long, and the engine array
+testbench needs about 4.2 GB to build with coverage. The HD testbench compiles
+its cold code, which holds the coverage set-up, at ``-O0``
+(``HD_CXX_OPTS`` in the Makefile).
 
 The cover points are ``cover property`` statements of a checker
 (``dv/coverage/msn_tb_cover_points.sv``) that the HD top-level testbench
