@@ -120,14 +120,14 @@ eqy with yices and Bitwuzla, and Python 3.11 with NumPy, galois and pytest.
 | `make synth` | ASAP7 synthesis and timing of each unit (outside CI), with large units by name in `UNITS` |
 | `make pnr` | ASAP7 layout of the blocks in `BLOCKS` of `syn/Makefile` (outside CI), one with `make pnr BLOCKS=<block>` |
 
-Product-size builds take a while. The HD top-level testbench builds with
-64 engines and the SD testbenches with the engine verilated once as a
-hierarchical block. The test plan gives the build time and memory to expect.
-CI takes about an hour on 8 cores.
+The HD top-level testbench builds with 64 engines, and the HD and SD
+testbenches verilate their decoder engine once as a hierarchical block. The
+test plan gives the build time and memory to expect. CI takes about an hour on
+8 cores.
 
 ## Measured results
 
-Measured on the current tree by the make target in the last column.
+Each figure names the make target that measured it. The targets are those of the requirements.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -234,21 +234,22 @@ band and the whole window are timed after OpenROAD `repair_design
 rows give the figures after repair. These runs take from minutes to about an
 hour each and up to 6 GB.
 
-| Unit | Black boxes | Cells | Flops | Macros | Worst slack (ps) | Worst path |
-|---|---|---:|---:|---:|---:|---|
-| `msn_hd_conflict_record` | none | 83,818 | 0 | 0 | 894 | `i_valid` to `o_record`, 30 levels |
-| `msn_hd_engine_array` | `msn_hd_engine` (model), `msn_hd_conflict_record` | 3,102,522 | 118,151 | 0 | 84 | `i_flush` to `slot_record` of record 1, 34 levels (register to register 682) |
-| `msn_hd_synd_group` | none | 667,427 | 23,616 | 0 | 582 | `i_cross_column_enable` to a slot register, 21 levels, after repair with input buffers (register to register 1,896) |
-| `msn_hd_window_bank` | none | 607 | 104 | 1 | 1,186 | `i_commit_rd` to `valid_r`, 11 levels (register to register 1,853) |
-| `msn_hd_window_plane` | `msn_hd_window_bank` (model) | 631,057 | 106,508 | 1,024 | 1,185 | `i_clear_slot` to a bank clear input, 6 levels (register to register 1,721) |
-| `msn_hd_window_band_row` | none | 20,153 | 1,024 | 0 | 1,139 | `i_land_band` to a band register, 10 levels (register to register 1,942) |
-| `msn_hd_window_band` | `msn_hd_window_band_row` (model) | 1,290,293 | 65,594 | 0 | 675 | `i_release` to `o_col_fill_en`, 5 levels (register to register 1,573) |
-| `msn_hd_window_out` | none | 290,540 | 13,023 | 0 | 885 | `row_r` to `o_release`, 13 levels (register to register 1,049) |
-| `msn_hd_window` | `msn_hd_window_plane`, `msn_hd_window_band`, `msn_hd_window_out` | 3,352,282 | 306,544 | 2,368 | 853 | `u_out/row_r` to the fill read enable of a column plane bank, 30 levels (register to register) |
+| Unit | Black boxes | Cells | Flops | Macros | Worst slack (ps) | Worst path | Make target |
+|---|---|---:|---:|---:|---:|---|---|
+| `msn_hd_conflict_record` | none | 83,818 | 0 | 0 | 894 | `i_valid` to `o_record`, 30 levels | `make synth UNITS=msn_hd_conflict_record` |
+| `msn_hd_engine_array` | `msn_hd_engine` (model), `msn_hd_conflict_record` | 3,102,522 | 118,151 | 0 | 84 | `i_flush` to `slot_record` of record 1, 34 levels (register to register 682) | `make synth UNITS=msn_hd_engine_array` |
+| `msn_hd_synd_group` | none | 667,427 | 23,616 | 0 | 582 | `i_cross_column_enable` to a slot register, 21 levels, after repair with input buffers (register to register 1,896) | `make synth UNITS=msn_hd_syndrome_store` |
+| `msn_hd_window_bank` | none | 607 | 104 | 1 | 1,186 | `i_commit_rd` to `valid_r`, 11 levels (register to register 1,853) | `make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"` |
+| `msn_hd_window_plane` | `msn_hd_window_bank` (model) | 631,057 | 106,508 | 1,024 | 1,185 | `i_clear_slot` to a bank clear input, 6 levels (register to register 1,721) | `make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"` |
+| `msn_hd_window_band_row` | none | 20,153 | 1,024 | 0 | 1,139 | `i_land_band` to a band register, 10 levels (register to register 1,942) | `make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"` |
+| `msn_hd_window_band` | `msn_hd_window_band_row` (model) | 1,290,293 | 65,594 | 0 | 675 | `i_release` to `o_col_fill_en`, 5 levels (register to register 1,573) | `make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"` |
+| `msn_hd_window_out` | none | 290,540 | 13,023 | 0 | 885 | `row_r` to `o_release`, 13 levels (register to register 1,049) | `make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"` |
+| `msn_hd_window` | `msn_hd_window_plane`, `msn_hd_window_band`, `msn_hd_window_out` | 3,352,282 | 306,544 | 2,368 | 853 | `u_out/row_r` to the fill read enable of a column plane bank, 30 levels (register to register) | `make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"` |
 <!-- Rows of `msn_hd_synd_commit` and `msn_hd_syndrome_store` (`make synth UNITS=msn_hd_syndrome_store`) go here. -->
 
 - The conflict record is combinational and has no port budget, so its slack
-  is the period less its delay. The engine array times it again from register
+  is the period less its delay. Its figure comes from the timing step of its
+  target, run again on its netlist. The engine array times it again from register
   to register.
 - The engine array meets the period by 84 ps on the flush input with its port
   budget through a conflict record. The top level must check that budget.
@@ -260,8 +261,9 @@ hour each and up to 6 GB.
 Measured by `make synth UNITS="msn_sd_engine msn_sd_decoder msn_sd_encoder"`
 (`SD_UNITS`). The engine is built from its five stages as black boxes, with its
 16 algebra units linked as a timing model, and the decoder takes its 16 engines
-as the engine model. The buffers, the output unit and the decoder are also
-timed after OpenROAD `repair_design` (`repaired.rpt`), which inserted no buffer
+as the engine model. The rows of the buffers, the output unit and the decoder
+come from `make synth UNITS="msn_sd_dec_output msn_sd_dec_buffers
+msn_sd_decoder"`. These three units are also timed after OpenROAD `repair_design` (`repaired.rpt`), which inserted no buffer
 and resized 3 cells of the decoder, so their figures after repair equal those
 below. Every SD unit meets 450 MHz before placement.
 
