@@ -88,6 +88,18 @@ Synthesis and layout
   table of the README gives them. Before the commit unit took the error
   locations from the engines (design review, R6-2), its timing run ran out of
   7 GB, and the paths from it into the groups and the shell were untimed.
+* The store shell and the commit unit are mapped slice by slice with a single
+  round of the ABC speed script (``syn/abc_slices.script``), so their
+  netlists are less optimized than those of the other units. The timing model
+  of the store group is written from the slack of each port
+  (``syn/port_model.tcl``), because ``write_timing_model`` did not finish a
+  group, and it has no hold arcs. ABC drives the inverted clear of a slot,
+  which feeds all 64 index units of a group, from one small buffer, so the
+  group meets the period only after its inputs are buffered.
+* A store group built from 64 copies of a module for one index unit
+  synthesizes far faster than the sliced group, but Verilator repeats the
+  cones that feed every copy and could not compile the store testbench built
+  from it, so it is not in the design.
 * The window plane, band and whole window meet 450 MHz only after OpenROAD
   ``repair_design -pre_placement`` has buffered the nets that fan out to their
   1,024 bank and 64 row models. Before repair the plane and the window miss by
@@ -101,6 +113,13 @@ Synthesis and layout
   large units (the conflict record, 83,818 cells, and anything larger). ``make
   pnr`` lays out the smaller blocks of its list one at a time. A block of that
   list without a row in the layout table of the README has not been laid out.
+* The HD window at m = 512 holds 7.08 Mbit of SRAM in 2,368
+  ``fakeregfile_128x64`` macros and 274 kbit of flops, against the 2 Mbit of
+  received bits that eight blocks need. It has nine block slots because the
+  arriving block is written into the slot being output, and each slot is kept
+  three times (received bits, row flips, column flips), so that corrected ones
+  and zeros are counted exactly and every flip of a slot commits in one
+  cycle (HD window, Memory budget).
 * The window flip planes use 28% of each ``fakeregfile_128x64`` macro, and
   the SD decoder buffers 35% of theirs (640 macros). The ASAP7
   ``fakeregfile_128x64`` Verilog model in the platform is the single-port one,

@@ -21,7 +21,11 @@ The HD top-level testbench needs about 1.7 GB and from about 8 minutes on an
 idle machine to half an hour on a loaded one to build. It verilates the HD
 engine once as a hierarchical block (``rtl/msn_hd_sim.vlt``) for its 64
 instances, and the SD testbenches verilate the SD engine once in the same way
-(``rtl/msn_sd_sim.vlt``). ``make elab`` needs about 5 GB for the HD top.
+(``rtl/msn_sd_sim.vlt``). These builds verilate without ``--build`` and run
+the generated makefile afterwards, because Verilator 5.052 gives the two
+outputs of a hierarchical block one make rule, so a parallel build could
+verilate the block twice at once. ``make elab`` needs about 5 GB for the HD
+top.
 
 Reference model
 ---------------

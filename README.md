@@ -189,11 +189,13 @@ Clocks are ideal, and inputs and outputs each take 30% of the period
 (`syn/constraint.sdc`). The input budget is applied as one path delay limit
 from all data inputs, which gives each input path the slack of an input delay,
 because OpenSTA does not finish a unit with tens of thousands of input delays.
-RAM wrappers map to `fakeregfile_128x64` macros. Units take their product
+RAM wrappers map every array behind them to `fakeregfile_128x64` macros
+(`MSN_ASAP7_MACROS`), whatever its size. Units take their product
 parameters (E = 64 in the HD build). Each unit leaves `timing.rpt` in
 `build/syn/<unit>/`, and `build/syn/summary.txt` has one line per unit. Cells
 are standard cells, and the cells and flops of a unit include its black boxes.
-Nothing is placed, so wire loads are not in these figures.
+Nothing is placed, so wire loads are not in these figures. The default list
+takes over an hour, half of it in the encoder.
 
 ### HD units in the default list
 
@@ -292,7 +294,8 @@ below. Every SD unit meets 450 MHz before placement.
 `make pnr` lays out each block in `BLOCKS` of `syn/Makefile` on its own with
 the OpenROAD flow, from one config and SDC, and reports the routed design read
 from `6_final.odb` and its parasitics. Slack is given at the slow (WC) and fast
-(BC) corners.
+(BC) corners. Detailed routing runs on `PNR_CORES` threads (4 by default), and
+its memory grows with the thread count.
 
 | Block | Core use | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | Router DRC violations | Make target |
 |---|---:|---:|---:|---:|---|
