@@ -40,10 +40,6 @@ Tests not run or not in CI
   ``msn_rx_egress_descramble`` and ``msn_sd_dec_schedule``. That the
   cover-point checker adds no line point of its own was checked on an
   8-engine build. On the 64-engine build the report fails if it does.
-* Coverage slows the simulations. An HD top-level test takes 12% to 33%
-  longer and an SD top-level test about twice as long. ``make
-  test-dec-full`` and ``make longrun`` use the same HD build and so run with
-  coverage too. ``make mutants`` builds its rows with ``COVERAGE=0``.
 
 Proofs
 ------
@@ -119,7 +115,7 @@ Synthesis and layout
   arriving block is written into the slot being output, and each slot is kept
   three times (received bits, row flips, column flips), so that corrected ones
   and zeros are counted exactly and every flip of a slot commits in one
-  cycle (HD window, Memory budget).
+  cycle (HD window store, Memory budget).
 * The window flip planes use 28% of each ``fakeregfile_128x64`` macro, and
   the SD decoder buffers 35% of theirs (640 macros). The ASAP7
   ``fakeregfile_128x64`` Verilog model in the platform is the single-port one,

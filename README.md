@@ -37,7 +37,7 @@ and the open points in `doc/known_issues.rst`.
 
 Release 1.0 contains both builds. The register `BUILD_ID` reads the build
 (0 HD, 1 SD), the number of decoder engines (64 HD, 16 SD) and the version 1.0
-(`doc/interface.rst`, Registers).
+(interface specification, Registers).
 
 Both builds:
 
