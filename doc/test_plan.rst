@@ -3,10 +3,10 @@ Test plan
 
 We verify the block at two levels. Unit testbenches check the hardest units
 on their own with behavioural references written in the testbench. Top-level
-tests drive ``msn_fec_hd`` through a client model, a DSP line model and an APB
-master, and a Python model written from the specification checks what comes
-out. Expected values come from that model or from the galois package, never
-from the design.
+tests drive ``msn_fec_hd`` and ``msn_fec_sd`` through a client model, a DSP
+line model and an APB master, and a Python model written from the
+specification checks what comes out. Expected values come from that model or
+from the galois package, never from the design.
 
 All tests are self-checking, use fixed seeds, run with assertions on and start
 from a random initial state (``+verilator+rand+reset+2``). Every testbench has
