@@ -200,9 +200,10 @@ test that fails, and the test plan says which targets run outside CI.
      - ``tb_msn_hd_scheduler`` (scenario ``mode_change``: W = 7 with two
        passes changed to W = 5 with three at frame 8, held until the mode
        change at frame 20, ``RX_CFG_WAIT`` checked every cycle).
-       ``rx_cfg_traffic`` commits a W change under traffic and checks the
-       output against the decoder model. It fails, because ``RX_ACTIVE``
-       reads the new W during the wait (known issues, Failing tests).
+       ``rx_cfg_traffic`` commits a W change under traffic, checks that the
+       old set stays active with ``STATUS.RX_CFG_WAIT`` set until the window
+       is empty, and checks the output against the decoder model. It passed
+       in the last full run of ``.ci/run`` on record.
    * - R2-3
      - The first block of a chain never gets row decoding, because its
        all-zero predecessor is never received.

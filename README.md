@@ -89,8 +89,9 @@ these with their reasons, and every other open point, waiver and weakness.
   of the period as the budget of each port. The full tops are neither
   synthesized nor timed as one, so the paths between units have not been timed
   with their real drivers and loads.
-- Only the blocks listed in `make pnr` are laid out. The large units and the
-  full tops do not fit in the memory of the build machine.
+- Only blocks of the `make pnr` list are laid out, and the layout table
+  gives those that have been. The large units and the full tops do not fit in
+  the memory of the build machine.
 - The receive latency is fixed only on a line without gaps inside a header.
 - A block that decoded correctly is still marked uncorrectable when its own
   header, or that of the next block of its pair, failed to decode.
