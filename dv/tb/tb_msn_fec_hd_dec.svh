@@ -173,6 +173,11 @@ localparam int EARLY_NOISE_CYCLES = 400;
 
 int early_commits = 0;  // commits logged in the receive dump by rx_commit_logged
 
+// the inequality of the configuration limit and its range of W
+function automatic bit early_legal(logic [31:0] cfg, logic [31:0] passes);
+  return cfg[3:0] >= 4'd5 && int'(cfg[3:0]) <= WINDOW_MAX && limit_set_fits(cfg, passes);
+endfunction
+
 task automatic early_state(string what, logic [1:0] state);
   logic [31:0] status;
   reg_read(REG_STATUS, status);
@@ -218,7 +223,7 @@ endtask
 
 task automatic early_reject(string what, logic [31:0] cfg, logic [31:0] passes,
                             logic [31:0] kept_cfg, logic [31:0] kept_passes);
-  if (limit_set_fits(cfg, passes)) $fatal(1, "%s: the set to reject is legal", what);
+  if (early_legal(cfg, passes)) $fatal(1, "%s: the set to reject is legal", what);
   rx_commit_logged(cfg, passes);
   early_commits++;
   wait_cycles(2);
@@ -228,7 +233,7 @@ task automatic early_reject(string what, logic [31:0] cfg, logic [31:0] passes,
 endtask
 
 task automatic early_accept(string what, logic [31:0] cfg, logic [31:0] passes);
-  if (!limit_set_fits(cfg, passes)) $fatal(1, "%s: the set to apply is not legal", what);
+  if (!early_legal(cfg, passes)) $fatal(1, "%s: the set to apply is not legal", what);
   rx_commit_logged(cfg, passes);
   early_commits++;
   wait_cycles(2);
