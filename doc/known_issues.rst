@@ -28,11 +28,6 @@ Not built or not run yet
   applied before sync, and the sets one pass and one block above it are
   rejected under traffic. Sets rejected before sync (idle line, hunt and
   presync) are tested in ``rx_cfg_early``.
-* ``rx_cfg_early``, ``rx_mode_restart_hdr_err`` and
-  ``rx_mode_restart_hdr_dec`` are new and have not run yet on the HD top
-  build, because that build did not get a slot of the shared build machine
-  in time. Their expected values and the decoder model rule they check pass
-  the model tests (``make test`` runs them in ``dv/model``).
 * The syndrome store meets 450 MHz by 597 ps before placement only without
   its commit unit, and the full HD top has not been synthesized. The commit
   unit was synthesized on its own (1,606,750 cells, 16,043 flops), but its

@@ -306,6 +306,11 @@ def main(argv=None) -> int:
           f"passes {'/'.join(str(p) for p in cfg.passes)}"
           + ("" if cfg.valid() else " (outside the configuration limit, slots are cut at the "
              "next period)"))
+    if commits:
+        sets = ", ".join(f"W {w.cfg.window} passes {'/'.join(str(p) for p in w.cfg.passes)}"
+                         for w in result.windows if w.cfg is not None)
+        print(f"receive commits: {len(commits)}, {sum(not c[1].valid() for c in commits)} "
+              f"rejected by the model; sets of the windows: {sets or 'none'}")
     print(f"line words: {len(line_words)}, blocks: {sum(len(w.blocks) for w in result.windows)} in "
           f"{len(result.windows)} windows, blocks output: {len(result.outputs)}")
     print(f"decodes: {stats['decodes']} with nonzero syndrome, {stats['corrected']} corrected, "
