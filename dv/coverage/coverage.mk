@@ -37,7 +37,7 @@ COV_DATS := \
 
 COV_REPORT = $(PYTHON) dv/coverage/coverage_report.py --out $(COV_DIR) --target $(COV_TARGET) \
   --exclusions dv/coverage/exclusions.txt --cover-points dv/coverage/cover_points.txt \
-  --known dv/tests/known_failures.txt $(COV_DATS)
+  --known dv/tests/known_failures.txt --known-missed dv/coverage/known_missed.txt $(COV_DATS)
 
 .PHONY: coverage test-coverage
 

@@ -126,6 +126,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-points", required=True)
     parser.add_argument("--known", help="tests listed as known issues, whose failed runs write no database")
+    parser.add_argument("--known-missed", help="cover points listed as known issues, with their reasons")
     args = parser.parse_args()
 
     out = Path(args.out)
@@ -250,11 +251,19 @@ def main():
         if line.strip() and not line.startswith("#"):
             label, _, item = line.partition(" ")
             listed.append((label, item.strip()))
+    known_missed = {}
+    if args.known_missed:
+        for line in Path(args.known_missed).read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                label, _, reason = line.partition(" ")
+                known_missed[label] = reason.strip()
     cover_missed = []
     for label, item in listed:
         if label not in user_counts:
             verdict = "NOT BUILT"
             cover_missed.append(label)
+        elif user_counts[label] == 0 and label in known_missed:
+            verdict = "KNOWN MISS"
         elif user_counts[label] == 0:
             verdict = "MISSED"
             cover_missed.append(label)
@@ -285,6 +294,11 @@ def main():
     report.append(f"{len(dats)} runs merged")
     for dat in not_counted:
         report.append(f"not counted, its test is listed as a known issue: {dat}")
+    for label, reason in known_missed.items():
+        if user_counts.get(label, 0) == 0:
+            report.append(f"not hit, listed as a known issue: {label} ({reason})")
+        else:
+            report.append(f"hit although listed as a known miss, remove it from the list: {label}")
     report.extend(f"FAIL {failure}" for failure in failures)
     report.append("COVERAGE FAILED" if failures else "COVERAGE PASSED")
 
