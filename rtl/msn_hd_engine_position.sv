@@ -22,7 +22,7 @@ module msn_hd_engine_position
     output degree_t             o_count,
     output pos_t    [T_MAX-1:0] o_pos,
     output logic    [T_MAX-1:0] o_pos_valid,
-    output gf_t     [T_MAX-1:0] o_element,    // alpha^e of a BCH position, zero otherwise
+    output gf_t     [T_MAX-1:0] o_element,      // alpha^e of a BCH position, zero otherwise
     output logic    [TAG_W-1:0] o_tag
 );
 

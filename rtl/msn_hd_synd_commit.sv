@@ -33,7 +33,7 @@ module msn_hd_synd_commit
     input logic                                        i_next_valid,
     input logic [         E-1:0][T_MAX-1:0]            i_flip_valid,
     input logic [         E-1:0][T_MAX-1:0][POS_W-1:0] i_pos,
-    input logic [         E-1:0][T_MAX-1:0][ GF_M-1:0] i_element,  // alpha^(2m-2-pos), 0 for 2m-1
+    input logic [         E-1:0][T_MAX-1:0][ GF_M-1:0] i_element,
 
     output logic                                           o_valid,
     output logic [SLOT_IDX_W-1:0]                          o_pair,
@@ -137,8 +137,8 @@ module msn_hd_synd_commit
     return power;
   endfunction
 
-  logic [E-1:0][T_MAX-1:0]            own_flip;
-  logic [E-1:0][    SYND_BITS-1:0] own_synd;
+  logic [E-1:0][    T_MAX-1:0] own_flip;
+  logic [E-1:0][SYND_BITS-1:0] own_synd;
 
   assign own_flip = i_flip_valid & {(E * T_MAX) {i_valid}};
 
@@ -186,20 +186,20 @@ module msn_hd_synd_commit
   end
 
   // INPUT STAGE
-  logic                                        valid_r;
-  logic [SLOT_IDX_W-1:0]                       pair_r;
-  logic [SLOT_IDX_W-1:0]                       prev_r;
-  logic                                        prev_valid_r;
-  logic [SLOT_IDX_W-1:0]                       next_r;
-  logic                                        next_valid_r;
-  logic [   GROUP_W-1:0]                       group_r;
-  logic                                        last_group_r;
-  logic [         E-1:0][T_MAX-1:0]            flip_valid_r;
-  logic [         E-1:0][T_MAX-1:0]            row_half_r;
-  logic [         E-1:0][T_MAX-1:0][ROW_W-1:0] index_r;
-  logic [         E-1:0][SYND_BITS-1:0]        own_synd_r;
-  logic [     NUM_S-1:0][ GF_M-1:0][ GF_M-1:0] row_scale_r;
-  logic [     NUM_S-1:0][ GF_M-1:0][ GF_M-1:0] column_scale_r;
+  logic                                            valid_r;
+  logic [SLOT_IDX_W-1:0]                           pair_r;
+  logic [SLOT_IDX_W-1:0]                           prev_r;
+  logic                                            prev_valid_r;
+  logic [SLOT_IDX_W-1:0]                           next_r;
+  logic                                            next_valid_r;
+  logic [   GROUP_W-1:0]                           group_r;
+  logic                                            last_group_r;
+  logic [         E-1:0][    T_MAX-1:0]            flip_valid_r;
+  logic [         E-1:0][    T_MAX-1:0]            row_half_r;
+  logic [         E-1:0][    T_MAX-1:0][ROW_W-1:0] index_r;
+  logic [         E-1:0][SYND_BITS-1:0]            own_synd_r;
+  logic [     NUM_S-1:0][     GF_M-1:0][ GF_M-1:0] row_scale_r;
+  logic [     NUM_S-1:0][     GF_M-1:0][ GF_M-1:0] column_scale_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

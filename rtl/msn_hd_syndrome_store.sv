@@ -53,7 +53,7 @@ module msn_hd_syndrome_store
     input logic                                        i_commit_next_valid,
     input logic [         E-1:0][T_MAX-1:0]            i_commit_flip_valid,
     input logic [         E-1:0][T_MAX-1:0][POS_W-1:0] i_commit_pos,
-    input logic [         E-1:0][T_MAX-1:0][ GF_M-1:0] i_commit_element,  // located element of each flip
+    input logic [         E-1:0][T_MAX-1:0][ GF_M-1:0] i_commit_element,
 
     // CHECK
     input  logic                  i_check_valid,
