@@ -345,5 +345,6 @@ outside CI.
        a nonzero element), ``tb_msn_hd_engine_array`` and store assertion
        ``a_element_of_position``, ``make formal`` (store proof with the
        element as an input under contract) and the ``dec_`` tests at E = 64.
-       Synthesis: ``make synth UNITS=msn_hd_synd_commit`` and
+       Synthesis: ``make synth UNITS=msn_hd_synd_commit`` (511,723 cells,
+       timed within 7 GB, 103 ps short in its mode select) and
        ``UNITS=msn_hd_syndrome_store``.

@@ -28,14 +28,20 @@ Not built or not run yet
   applied before sync, and the sets one pass and one block above it are
   rejected under traffic. A set rejected before sync, which the 16-engine
   form checked, is no longer tested.
-* The syndrome store meets 450 MHz by 597 ps before placement only without
-  its commit unit, and the full HD top has not been synthesized. The commit
-  unit was synthesized on its own (1,606,750 cells, 16,043 flops), but its
-  timing run ran out of the 7 GB limit, so ``make synth
-  UNITS=msn_hd_syndrome_store`` stops at that step and the store's figure
-  comes from its steps run outside the target with the commit unit as a stub. The paths
-  from the commit unit into the groups and the shell are not timed, and the
-  commit unit maps with a single ABC round. A group built from 64 copies of a
+* The syndrome store misses 450 MHz by 103 ps before placement, inside its
+  commit unit, and the full HD top has not been synthesized. The commit unit
+  now forms its own terms from the error locations (511,723 cells, 5,611
+  flops, ``make synth UNITS=msn_hd_synd_commit``), and its timing run fits in
+  7 GB. Its register paths have 1,947 ps of slack and the own terms about
+  720 ps from ``i_element`` (setup arc of its port model), but the mode
+  select ``i_m_sel`` misses by 103 ps: after the cut into
+  slices one ``NAND2x1`` of the mode decode drives 187 pins of the hit and
+  scale slices (640 ps). ``repair_design -pre_placement``, which buffers such
+  nets in the store group, passed 7.1 GB on the commit unit and was stopped,
+  so the commit unit is not repaired. In ``make synth
+  UNITS=msn_hd_syndrome_store`` every path of the store apart from that mode
+  select, from the commit unit into the groups included, meets the period by
+  592 ps after repair (register to register 627 ps). A group built from 64 copies of a
   one-unit module also synthesized, but Verilator could not compile the store
   testbench built from it in useful time, so it is not in the design.
 * The window plane, band and whole window meet 450 MHz in ``make synth
