@@ -80,14 +80,21 @@ Synthesis and layout
   thousands of input delays. The path reports show a ``max_delay`` of
   1,554 ps in place of an input external delay. Hold paths from inputs take a
   matching minimum delay limit but are not reported.
-* The syndrome store and its commit unit have the figures that the synthesis
-  table of the README gives them. Before the commit unit took the error
-  locations from the engines (design review, R6-2), its timing run ran out of
-  7 GB, and the paths from it into the groups and the shell were untimed.
-* The store shell and the commit unit are mapped slice by slice with a single
-  round of the ABC speed script (``syn/abc_slices.script``), so their
-  netlists are less optimized than those of the other units. The timing model
-  of the store group is written from the slack of each port
+* The syndrome store misses 450 MHz by 103 ps before placement, inside its
+  commit unit (``make synth UNITS=msn_hd_synd_commit`` and
+  ``UNITS=msn_hd_syndrome_store``). The commit unit forms its own terms from
+  the error locations that the engines return (design review, R6-2) and is now
+  timed within 7 GB, with 1,947 ps of register-to-register slack. Its mode
+  select ``i_m_sel`` misses, because after the cut into slices one ``NAND2x1``
+  of the mode decode drives 187 pins of the hit and scale slices (640 ps).
+  Pre-placement buffering of the commit unit passed 7.1 GB and was stopped,
+  so it is not repaired. The fix is in the RTL: the engine array can pass the
+  half and index of each flip that it already has and the scale exponents a
+  cycle early, so that the commit unit no longer decodes the mode. Every other
+  path of the store, from the commit unit into the groups included, meets the
+  period by 592 ps after repair.
+* The timing model of the store group and of
+  the commit unit is written from the slack of each port
   (``syn/port_model.tcl``), because ``write_timing_model`` did not finish a
   group, and it has no hold arcs. ABC drives the inverted clear of a slot,
   which feeds all 64 index units of a group, from one small buffer, so the
