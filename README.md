@@ -152,11 +152,14 @@ Each figure names the make target that measured it. The targets are those of the
 | SD decoded output against the model, 100 frames at Eb/N0 of 5.0, 4.35 and 3.0 dB | bit for bit | bit for bit, words, `o_rx_tuser` and counters; 0, 55 and 107 of 107 output blocks uncorrectable | `make test` (`sd_dec_*`) |
 | SD lock time from 8 offsets at 0 and 180 degrees | 3 frames | 1.05 frames at most | `make test` (`sd_lock`) |
 | SD overrun, 3 frames at full line rate | counted, blocks passed on undecoded and marked | 3 overruns counted with `IRQ_STATUS.SD_OVERRUN`, the 3 blocks delivered as hard decisions with `o_rx_tuser`, output and counters bit for bit with the model | `make test` (`sd_overrun`) |
+| SD overrun, 20 frames at full line rate, then 24 at the 200 Gb/s pace | counted, no block lost | 21 overruns counted, every block delivered 416 cycles after its frame start at the decoder (passed ones as hard decisions with `o_rx_tuser`), output and counters bit for bit with the model on two seeds | `make test` (`sd_overrun_long`, `sd_overrun_long_clean`) |
+| Far-end restart into another t with a failed first header | no wrong block leaves unmarked | the last block of the old chain is marked and counted, and every unmarked word equals the word sent | `make test` (`rx_mode_restart_hdr_err`, `rx_mode_restart_hdr_dec`) |
+| Receive sets outside the limit committed before sync | rejected with status and interrupt | nine sets rejected on an idle line, in hunt and in presync, the active set kept, the next legal set applied, then decoded output bit for bit with the model | `make test` (`rx_cfg_early`) |
 | SD loss and relock with blocks in the decoder | loss on the fifth bad word, earlier blocks delivered | loss 630 cycles after a 3-sample slip, relock, `CNT_LOF` = 1, output, BIP-8 errors and counters bit for bit with the model | `make test` (`sd_loss`) |
 | SD resets in mid-traffic (power-on, TX soft, RX soft, RX soft after an uncorrectable burst) | an APB access and a client word in the first cycle after each | an APB setup phase and a client handshake in the first cycle after each reset; after `i_rst_n` relock and every later word in order; after `RX_SRST` output and counters bit for bit with the model, also with two uncorrectable blocks of the burst in the decoder at the reset; after `TX_SRST` one loss of frame, relock and the words from the relock on in order | `make test` (`sd_rst_por`, `sd_tx_srst`, `sd_srst`, `sd_burst_srst`) |
 | SD PRBS31 end to end, 20 frames at 5.0 dB | no error | 1,650 PRBS31 words, the checker locked, 0 errors and no loss of lock, output and counters bit for bit with the model | `make test` (`sd_prbs`) |
 | HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` (`tb_msn_hd_window`, also run at 16 engines) |
-| Clock | 450 MHz on ASAP7 | the slack of every synthesized unit before placement is in the synthesis tables, and the full tops have no timing figure | `make synth` |
+| Clock | 450 MHz on ASAP7 | every synthesized unit meets it before placement except the syndrome store, which misses by 103 ps on the mode select of its commit unit; the full tops have no timing figure | `make synth` |
 <!-- Coverage rows (lines, branches and cover points of `make test`) go here. -->
 
 ### HD latency per mode
@@ -200,7 +203,8 @@ takes over an hour, half of it in the encoder.
 
 ### HD units in the default list
 
-Measured by `make synth`. Every unit meets 450 MHz before placement.
+Measured by `make synth`. Every unit meets 450 MHz before placement. The engine and scheduler rows
+were measured again on this release's RTL, the others on the RTL before it.
 
 | Unit | Cells | Flops | Macros | Worst slack (ps) | Worst path | Levels | Worst register-to-register slack (ps) |
 |---|---:|---:|---:|---:|---|---:|---:|
@@ -213,8 +217,8 @@ Measured by `make synth`. Every unit meets 450 MHz before placement.
 | `msn_rx_aligner` | 123,534 | 10,894 | 0 | 973 | `i_len_update` to `u_ctrl/target_r` | 15 | 1,382 |
 | `msn_rx_deframer` | 133,389 | 15,158 | 0 | 829 | `i_frame_pos` to `u_tracker.drain_confirmed_r` | 16 | 867 |
 | `msn_rx_egress` | 141,404 | 12,227 | 34 | 728 | `u_fifo/read_ptr_r` to bank read enable | 11 | 728 |
-| `msn_hd_engine` | 25,350 | 1,038 | 0 | 560 | `i_synd` to `u_locator/sigma2_r` | 22 | 762 |
-| `msn_hd_scheduler` | 6,488 | 862 | 0 | 385 | `i_beat` to `o_ingest_clear` | 13 | 978 |
+| `msn_hd_engine` | 25,591 | 1,118 | 0 | 560 | `i_synd` to `u_locator/sigma2_r` | 22 | 789 |
+| `msn_hd_scheduler` | 6,470 | 865 | 0 | 246 | `i_beat` to `o_cfg_take` | 16 | 850 |
 
 - The encoder stall enable (`i_coded_ready`) reaches all 59,017 flops through
   a buffer tree of about ten levels and arrives with 839 ps of slack.
@@ -248,7 +252,8 @@ hour each and up to 6 GB.
 | `msn_hd_window_band` | `msn_hd_window_band_row` (model) | 1,290,293 | 65,594 | 0 | 675 | `i_release` to `o_col_fill_en`, 5 levels (register to register 1,573) | `make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"` |
 | `msn_hd_window_out` | none | 290,540 | 13,023 | 0 | 885 | `row_r` to `o_release`, 13 levels (register to register 1,049) | `make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"` |
 | `msn_hd_window` | `msn_hd_window_plane`, `msn_hd_window_band`, `msn_hd_window_out` | 3,352,282 | 306,544 | 2,368 | 853 | `u_out/row_r` to the fill read enable of a column plane bank, 30 levels (register to register) | `make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"` |
-<!-- Rows of `msn_hd_synd_commit` and `msn_hd_syndrome_store` (`make synth UNITS=msn_hd_syndrome_store`) go here. -->
+| `msn_hd_synd_commit` | none | 511,723 | 5,611 | 0 | -103 | `i_m_sel` to `o_column_scale`, 16 levels (register to register 1,947) | `make synth UNITS=msn_hd_synd_commit` |
+| `msn_hd_syndrome_store` | `msn_hd_synd_group` (model), `msn_hd_synd_commit` (model) | 6,633,728 | 199,919 | 0 | -103 | the mode select of the commit unit; every other path 592 after repair, `i_ingest_row` to a column coefficient register (register to register 627) | `make synth UNITS=msn_hd_syndrome_store` |
 
 - The conflict record is combinational and has no port budget, so its slack
   is the period less its delay. Its figure comes from the timing step of its
