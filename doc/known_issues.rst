@@ -239,8 +239,9 @@ Weaknesses
   L_D + 2 cycles by ``msn_hd_decoder``. ``tb_msn_hd_syndrome_store`` applies
   the same drop in its own reference and requires such crossings on every
   seed, so it tests the store under the drop but not the drop logic itself.
-  The cover point ``cp_restart_crossing_drop`` is hit by no top-level test,
-  so ``make coverage`` reports it as missed and fails. On a line without
+  The cover point ``cp_restart_crossing_drop`` is hit by no top-level test.
+  It is listed in ``dv/coverage/known_missed.txt``, so the coverage report of
+  ``make test`` names it as a known miss instead of failing. On a line without
   gaps the first beat of a block comes before the first slot of the period
   that pairs its predecessor's rows, so no such decode is in flight when the
   entry is cleared. A header split by a line gap delays that beat, but
@@ -259,6 +260,11 @@ Weaknesses
   block bit errors at 3e-3 reads 32 drops against 29 from the model, with
   gaps of 55 and 400 cycles. ``rx_mode_split_header`` has no line errors and
   is not affected.
+* The block queue of ``msn_rx_latency`` loses a block if one is pushed into
+  a full ring in the cycle in which the head pops. Its own assertion
+  ``a_queue_room`` forbids that case, and its proof assumes it. The ring has
+  four entries, and the assertion held in every test of ``make test``, but
+  nothing in the unit itself prevents the case.
 * The stored-syndrome checker stops comparing a neighbour pair when a commit
   marks it as not existing, so a flag cleared in error is caught only by the
   output comparison with the model.
