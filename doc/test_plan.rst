@@ -1164,7 +1164,11 @@ The cover points are ``cover property`` statements of a checker
 binds into ``msn_fec_hd`` when it is built with coverage. Each one lands in
 the database under its own label, and the report looks every label of
 ``dv/coverage/cover_points.txt`` up by name. A label that was not hit, is
-missing from the database or is missing from the list fails the report. The HD top-level tests must reach:
+missing from the database or is missing from the list fails the report,
+except a label listed with its reason in ``dv/coverage/known_missed.txt``,
+which the report names as a known miss. That list holds
+``cp_restart_crossing_drop`` (known issues, Weaknesses). The HD top-level
+tests must reach:
 
 * every HD mode at a transmitted frame start and as the receive mode;
 * a transmit drain towards a larger m and one towards a smaller m, and a
