@@ -198,6 +198,9 @@ PNR_ARGS_msn_hd_window_band_row += SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REP
 # The first sort level of the select stage loads its 1,024 magnitude inputs in the same way
 # (1,536 endpoints, 200 ps short), and hold repair stopped at 6,780 buffers.
 PNR_ARGS_msn_sd_eng_select := SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1
+# The bank drives the write address and data pins of its macro from input ports, and 94 of
+# them miss hold by up to 77 ps, more than hold repair can fix within its buffer limit.
+PNR_ARGS_msn_hd_window_bank += SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1
 
 pnr: $(addprefix pnr-,$(BLOCKS))
 	cat $(foreach unit,$(BLOCKS),$(WORK)/$(unit)/pnr.rpt) > $(WORK)/pnr_summary.txt
