@@ -71,10 +71,40 @@ Not built or not run yet
   period by up to 18,120 ps on one cell that drove every macro of a RAM
   wrapper. None of these units has been placed, so wire loads are not in the
   figures, and the layout flow has not been run on them.
-* ``make pnr`` has run on ``msn_regs`` only. The other blocks in its list
-  (``msn_perf_mon``, ``msn_tx_gearbox``, ``msn_rx_aligner``, ``msn_hd_engine``)
-  have not been laid out, and the gate-level test of a synthesized netlist has
+* ``make pnr`` lays out each block of its list on its own, and the routed
+  blocks are timed at WC and BC from ``6_final.odb`` and its extracted
+  parasitics. The scheduler, performance monitor, HD engine and the SD
+  algebra and syndrome stages route with no router violation and meet setup
+  and hold at both corners. The gate-level test of a synthesized netlist has
   not been run.
+* Inputs that reach a register or a macro pin through little logic miss hold
+  after clock tree synthesis. The constraint gives every input a minimum delay
+  of 20 ps from the ideal clock at the port, while the capturing register
+  sits behind the clock tree. Hold repair then stops at its buffer limit and
+  fails the step in the band row (1,024 ``o_band`` registers, 72 ps short),
+  the SD select stage (1,536 first-level sort registers, 200 ps short) and the
+  window bank (94 macro write address and data pins, 77 ps short). The SD
+  metric stage showed the same in 365 registers (up to 291 ps short). The
+  band row and the bank are therefore routed without timing repair
+  (``SKIP_CTS_REPAIR_TIMING`` and ``SKIP_INCREMENTAL_REPAIR`` in
+  ``syn/Makefile``), and their hold slack is given as routed. A minimum input
+  delay that includes the clock latency of the launching register in the
+  parent should remove these misses, but it has not been tried.
+* The SD select (33,211 cells) and metric (42,567 cells) stages fit the
+  machine but not a layout slot of 6 GB in detailed routing, since the HD
+  engine (25,350 cells) peaked at 7.9 GB there. They have been placed only.
+  After detailed placement, with estimated parasitics and ideal clocks, the
+  select stage has 745 ps and the metric stage 395 ps of setup slack.
+* The conflict record (83,818 cells) is larger than the 60,000 cells that a
+  layout on a 24 GB machine can hold, so it is not in the layout list. The
+  same holds for the SD engine (340,151 cells), its extrinsic stage
+  (172,316 cells) and every top. The syndrome store is 7.7 million cells with
+  its commit unit, the engine array 3.1 million, the window 3.4 million and
+  the SD decoder 6.2 million, and the whole HD top has not been synthesized.
+  These units keep their figures from ``make synth``, taken before placement.
+  The store is cut into the cones of its index units only inside synthesis,
+  and the design has no module for one index unit, so there is no index unit
+  to lay out on its own.
 * ``tb_msn_hd_engine_array`` runs at 16 engines, for the reason given in the
   test plan. The unit testbenches build with fully unrolled loops, as before,
   and compile their C++ at ``-O1``.
