@@ -87,7 +87,9 @@ Not built or not run yet
   metric stage showed the same in 365 registers (up to 291 ps short). The
   band row and the bank are therefore routed without timing repair
   (``SKIP_CTS_REPAIR_TIMING`` and ``SKIP_INCREMENTAL_REPAIR`` in
-  ``syn/Makefile``), and their hold slack is given as routed. A minimum input
+  ``syn/Makefile``). Routed with no router violation, the band row misses
+  hold by 21 ps (WC) and 24 ps (BC) and the bank by 76 ps (WC) and 58 ps
+  (BC), and both meet setup by over 700 ps. A minimum input
   delay that includes the clock latency of the launching register in the
   parent should remove these misses, but it has not been tried.
 * The SD select (33,211 cells) and metric (42,567 cells) stages fit the
