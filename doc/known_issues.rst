@@ -75,8 +75,9 @@ Not built or not run yet
   blocks are timed at WC and BC from ``6_final.odb`` and its extracted
   parasitics. The scheduler, performance monitor, HD engine and the SD
   algebra and syndrome stages route with no router violation and meet setup
-  and hold at both corners. The gate-level test of a synthesized netlist has
-  not been run.
+  and hold at both corners. The register block keeps its figures from an
+  earlier run and was not laid out again. The gate-level test of a
+  synthesized netlist has not been run.
 * Inputs that reach a register or a macro pin through little logic miss hold
   after clock tree synthesis. The constraint gives every input a minimum delay
   of 20 ps from the ideal clock at the port, while the capturing register
