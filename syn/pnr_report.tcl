@@ -18,7 +18,8 @@ proc read_text { path } {
 }
 
 # STEP LOGS
-# A step log is renamed from its .tmp name and closed by the time line when the step ends.
+# A step log is renamed from its .tmp name and closed by the time line when the step ends,
+# and a failed step also says that its command exited with an error.
 set steps {1_1_yosys_canonicalize 1_2_yosys 1_synth 2_1_floorplan 2_2_floorplan_macro
   2_3_floorplan_tapcell 2_4_floorplan_pdn 3_1_place_gp_skip_io 3_2_place_iop 3_3_place_gp
   3_4_place_resized 3_5_place_dp 4_1_cts 5_1_grt 5_2_route 5_3_fillcell 6_1_fill 6_report}
@@ -30,8 +31,12 @@ foreach step $steps {
   if { ![file exists $path] } {
     break
   }
+  set text [read_text $path]
+  if { [string match "*Command exited with non-zero status*" $text] } {
+    break
+  }
   set pattern {Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.}
-  if { ![regexp -line $pattern [read_text $path] -> hours minutes secs kb] } {
+  if { ![regexp -line $pattern $text -> hours minutes secs kb] } {
     fail "step=$last_step unparsed time line in $step.log"
   }
   scan "0$hours $minutes $secs" "%d %d %f" hours minutes secs
