@@ -117,8 +117,7 @@ Synthesis and layout
   parasitics. The scheduler, performance monitor, HD engine and the SD
   algebra and syndrome stages route with no router violation and meet setup
   and hold at both corners. The register block keeps its figures from an
-  earlier run and was not laid out again. The gate-level test of a
-  synthesized netlist has not been run.
+  earlier run and was not laid out again.
 * Inputs that reach a register or a macro pin through little logic miss hold
   after clock tree synthesis. The constraint gives every input a minimum delay
   of 20 ps from the ideal clock at the port, while the capturing register
