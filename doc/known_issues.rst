@@ -118,21 +118,23 @@ Synthesis and layout
   algebra and syndrome stages route with no router violation and meet setup
   and hold at both corners. The register block keeps its figures from an
   earlier run and was not laid out again.
-* Inputs that reach a register or a macro pin through little logic miss hold
-  after clock tree synthesis. The constraint gives every input a minimum delay
-  of 20 ps from the ideal clock at the port, while the capturing register
-  sits behind the clock tree. Hold repair then stops at its buffer limit and
-  fails the step in the band row (1,024 ``o_band`` registers, 72 ps short),
-  the SD select stage (1,536 first-level sort registers, 200 ps short) and the
-  window bank (94 macro write address and data pins, 77 ps short). The SD
-  metric stage showed the same in 365 registers (up to 291 ps short). The
-  band row and the bank are therefore routed without timing repair
-  (``SKIP_CTS_REPAIR_TIMING`` and ``SKIP_INCREMENTAL_REPAIR`` in
-  ``syn/Makefile``). Routed with no router violation, the band row misses
-  hold by 21 ps (WC) and 24 ps (BC) and the bank by 76 ps (WC) and 58 ps
-  (BC), and both meet setup by over 700 ps. A minimum input
-  delay that includes the clock latency of the launching register in the
-  parent should remove these misses, but it has not been tried.
+* Inputs that reach a register or a macro pin through little logic missed
+  hold after clock tree synthesis while the SDC gave every input a minimum
+  delay of 20 ps from the ideal clock at the port, because the capturing
+  register sits behind the clock tree. Hold repair then stopped at its buffer
+  limit and failed the step in the band row (1,024 ``o_band`` registers, 72 ps
+  short), the SD select stage (1,536 first-level sort registers, 200 ps short)
+  and the window bank (94 macro write address and data pins, 77 ps short). The
+  SD metric stage showed the same in 365 registers (up to 291 ps short). The
+  SDC now adds 100 ps of clock latency for the launching register in the
+  parent to the minimum input delay. With it the window bank routes with the
+  normal flow and meets hold by 24 ps (WC) and 25 ps (BC). The band row and
+  the select stage have not been laid out again. They still run without
+  timing repair (``SKIP_CTS_REPAIR_TIMING`` and ``SKIP_INCREMENTAL_REPAIR`` in
+  ``syn/Makefile``), and the band row, routed with no router violation under
+  the old SDC, misses hold by 21 ps (WC) and 24 ps (BC). The other routed
+  blocks were laid out under the old SDC too, so their hold figures on input
+  paths are pessimistic.
 * The SD select (33,211 cells) and metric (42,567 cells) stages fit the
   machine but not a layout slot of 6 GB in detailed routing, since the HD
   engine (25,350 cells) peaked at 7.9 GB there. They have been placed only.

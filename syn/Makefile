@@ -183,6 +183,8 @@ PNR_ARGS_msn_hd_window_bank := CORE_UTILIZATION=20
 PNR_ARGS_msn_hd_window_band_row := CORE_UTILIZATION=30
 
 # Hold
+# The band row and the select stage were laid out with a minimum input delay of 20 ps, before
+# the SDC added the clock latency of the launching register, and are not yet laid out again.
 # Every o_band register of the band row loads an input port through one mux, and with the
 # 20 ps minimum input delay and the clock tree latency all 1,024 of them miss hold by up to
 # 72 ps after clock tree synthesis. Hold repair stopped at its buffer limit (4,584 buffers,
@@ -192,9 +194,6 @@ PNR_ARGS_msn_hd_window_band_row += SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REP
 # The first sort level of the select stage loads its 1,024 magnitude inputs in the same way
 # (1,536 endpoints, 200 ps short), and hold repair stopped at 6,780 buffers.
 PNR_ARGS_msn_sd_eng_select := SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1
-# The bank drives the write address and data pins of its macro from input ports, and 94 of
-# them miss hold by up to 77 ps, more than hold repair can fix within its buffer limit.
-PNR_ARGS_msn_hd_window_bank += SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1
 
 pnr: $(addprefix pnr-,$(BLOCKS))
 	cat $(foreach unit,$(BLOCKS),$(WORK)/$(unit)/pnr.rpt) > $(WORK)/pnr_summary.txt

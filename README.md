@@ -298,14 +298,35 @@ below. Every SD unit meets 450 MHz before placement.
 ## Layout
 
 `make pnr` lays out each block in `BLOCKS` of `syn/Makefile` on its own with
-the OpenROAD flow, from one config and SDC, and reports the routed design read
-from `6_final.odb` and its parasitics. Slack is given at the slow (WC) and fast
-(BC) corners. Detailed routing runs on `PNR_CORES` threads (4 by default), and
-its memory grows with the thread count.
+the OpenROAD flow, from one config and SDC, and `syn/pnr_report.tcl` times the
+routed design from `6_final.odb` and its parasitics at the slow (WC) and fast
+(BC) corners. Every port has a maximum and a minimum delay. The minimum input
+delay includes 100 ps of clock latency for the launching register in the
+parent. Only the window bank has been laid out with that SDC so far. The other
+blocks were laid out with a minimum input delay of 20 ps, so their hold
+figures on input paths are pessimistic. Detailed routing runs on `PNR_CORES`
+threads (4 by default), and its memory grows with the thread count (the HD
+engine peaked at 7.9 GB on eight).
 
-| Block | Core use | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | Router DRC violations | Make target |
-|---|---:|---:|---:|---:|---|
-| `msn_regs` | 30% | 192, 507 | 3, 5 | 0 | `make pnr BLOCKS=msn_regs` |
-<!-- Rows of the other blocks of `make pnr` go here. -->
+| Block | Cells | Core use | Last step | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | Router DRC violations | Make target |
+|---|---:|---:|---|---:|---:|---:|---|
+| `msn_regs` | not recorded | 30% | routed | 192, 507 | 3, 5 | 0 | `make pnr BLOCKS=msn_regs` |
+| `msn_perf_mon` | 12,939 | 50% | routed | 965, 1,247 | 68, 24 | 0 | `make pnr BLOCKS=msn_perf_mon` |
+| `msn_hd_scheduler` | 6,591 | 50% | routed | 262, 611 | 14, 10 | 0 | `make pnr BLOCKS=msn_hd_scheduler` |
+| `msn_hd_engine` | 24,152 | 50% | routed | 277, 989 | 55, 27 | 0 | `make pnr BLOCKS=msn_hd_engine` |
+| `msn_hd_window_bank` (one macro) | 783 | 20% | routed | 1,131, 1,372 | 24, 25 | 0 | `make pnr BLOCKS=msn_hd_window_bank` |
+| `msn_hd_window_band_row` | 21,773 | 30% | routed without timing repair | 717, 1,139 | -21, -24 | 0 | `make pnr BLOCKS=msn_hd_window_band_row` |
+| `msn_sd_eng_algebra` | 1,661 | 50% | routed | 201, 908 | 8, 11 | 0 | `make pnr BLOCKS=msn_sd_eng_algebra` |
+| `msn_sd_eng_syndrome` | 6,502 | 50% | routed | 801, 1,207 | 19, 14 | 0 | `make pnr BLOCKS=msn_sd_eng_syndrome` |
+| `msn_sd_eng_select` | 33,211 | 50% | placed | 745 (estimated, WC) | not timed | not routed | `make pnr BLOCKS=msn_sd_eng_select` |
+| `msn_sd_eng_metric` | 42,567 | 50% | placed | 395 (estimated, WC) | not timed | not routed | `make pnr BLOCKS=msn_sd_eng_metric` |
 
-`msn_regs` needs the longer die edge of a 30% core use for its 1,353 ports.
+`msn_regs` needs the longer die edge of a 30% core use for its 1,353 ports,
+the band row its 3,100 ports, and the window bank the height of its macro. The
+band row misses hold on inputs that load its band registers through one mux,
+because it was laid out with the 20 ps minimum input delay and without timing
+repair, which stopped at its buffer limit. The SD select and metric stages
+were placed only, because their detailed routing needs more memory than a
+layout could have beside the other work on the machine. The conflict record,
+the SD engine and every larger unit do not fit a layout on this machine
+(known issues, Synthesis and layout).
