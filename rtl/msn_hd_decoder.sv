@@ -1,4 +1,4 @@
-// HD decoder: scheduler, syndrome store, window store and engine array between deframer and egress.
+// HD decoder between the receive deframer and the egress.
 module msn_hd_decoder
   import msn_pkg::*;
   import msn_hd_sched_pkg::*;

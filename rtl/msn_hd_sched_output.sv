@@ -1,4 +1,4 @@
-// Output timing of the HD decoder: uncorrectable check and output start of block 0 of each period.
+// Block output timing and uncorrectable check of the HD decoder.
 module msn_hd_sched_output
   import msn_pkg::*;
   import msn_hd_sched_pkg::*;

@@ -1,4 +1,4 @@
-// Slot sequencer of the HD decoder: passes, sweeps and components of a period, one slot per cycle.
+// Slot sequencer of the HD decoder, one slot per cycle.
 module msn_hd_sched_slots
   import msn_pkg::*;
   import msn_hd_sched_pkg::*;

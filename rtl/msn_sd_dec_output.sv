@@ -1,4 +1,4 @@
-// Output buffer of the SD decoder: decided rows, received hard bits, fixed output time and counts.
+// Output buffer of the SD decoder with a fixed output time.
 module msn_sd_dec_output
   import msn_pkg::*;
   import msn_sd_pkg::*;

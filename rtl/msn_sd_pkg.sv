@@ -1,4 +1,4 @@
-// SD product-code constants, the encoder's column-state types and the engine's types and GF(2^8) functions.
+// Constants, types and field functions of the SD build.
 package msn_sd_pkg;
 
   // The encoder and the engine each use part of these constants, so neither uses them all.
