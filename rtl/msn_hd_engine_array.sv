@@ -52,14 +52,14 @@ module msn_hd_engine_array
 );
 
   // STAGES
-  // age 0      issue with the store read; the record takes the commit of this cycle
-  // age 2      syndromes from the store into the engines
-  // ages 2-11  engine, at most three dependent field multiplies per stage
-  // age 12     half compare, crossing index (10-bit subtract), pair 1 discard
-  // age 14     flips matched against the slot one cycle older, compares only
-  // age 15     decision: flip select, 2-bit tally tree over E lanes, lane select, compare
-  // age 16     commit of the positions that the decision kept
-  // A record takes one commit per cycle: hit decode, tally tree over E lanes, merge.
+  // age 0      issue and store read
+  // age 2      syndromes into the engines
+  // ages 2-11  engine
+  // age 12     half compare and pair 1 discard
+  // age 14     match against the older slot
+  // age 15     decision
+  // age 16     commit
+  // A record takes one commit per cycle, starting with the commit in its issue cycle.
 
   // SIDEBAND PIPELINE
   // Index a holds the slot issued a cycles ago.
