@@ -1,3 +1,4 @@
+// Unit testbench of the transmit frame builder against frame and cycle models.
 module tb_msn_frame_builder;
   import msn_pkg::*;
 

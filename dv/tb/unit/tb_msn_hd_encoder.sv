@@ -1,3 +1,4 @@
+// Unit testbench of the staircase encoder, with every component checked by its syndromes.
 module tb_msn_hd_encoder;
   import msn_pkg::*;
 

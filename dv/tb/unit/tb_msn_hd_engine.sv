@@ -1,3 +1,4 @@
+// Unit testbench of the HD component decoder engine against a Berlekamp-Massey reference.
 module tb_msn_hd_engine;
   import msn_pkg::*;
 

@@ -1,3 +1,4 @@
+// Unit testbench of the HD engine array against a window model.
 module tb_msn_hd_engine_array;
   import msn_pkg::*;
 

@@ -1,3 +1,4 @@
+// Unit testbench of the HD decoder scheduler against a cycle model.
 module tb_msn_hd_scheduler;
   import msn_pkg::*;
   import msn_hd_sched_pkg::*;

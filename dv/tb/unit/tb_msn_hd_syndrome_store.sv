@@ -1,3 +1,5 @@
+// Unit testbench of the syndrome store against a window model.
+
 // The invariant checker is compiled with the testbench, because the unit build takes one file.
 `include "dv/tb/msn_tb_synd_invariant.sv"
 

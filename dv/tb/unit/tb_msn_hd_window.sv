@@ -1,3 +1,4 @@
+// Unit testbench of the HD window store against a model of its bits and flips.
 module tb_msn_hd_window;
   import msn_pkg::*;
 

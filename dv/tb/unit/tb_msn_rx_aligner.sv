@@ -1,3 +1,4 @@
+// Unit testbench of the receive aligner against a model of the alignment rules.
 module tb_msn_rx_aligner;
   import msn_pkg::*;
 

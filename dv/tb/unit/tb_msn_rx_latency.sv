@@ -1,3 +1,4 @@
+// Unit testbench of the receive latency count with random line gaps.
 module tb_msn_rx_latency;
   import msn_pkg::*;
 

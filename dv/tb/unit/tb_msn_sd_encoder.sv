@@ -1,3 +1,4 @@
+// Unit testbench of the SD encoder against vectors from the model.
 module tb_msn_sd_encoder;
   import msn_pkg::*;
   import msn_sd_pkg::*;

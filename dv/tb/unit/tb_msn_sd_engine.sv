@@ -1,3 +1,4 @@
+// Unit testbench of the Chase-Pyndiah engine against vectors from the model.
 module tb_msn_sd_engine;
   import msn_pkg::*;
   import msn_sd_pkg::*;

@@ -1,3 +1,4 @@
+// Unit testbench of the transmit gearbox against the expected line bit stream.
 module tb_msn_tx_gearbox #(
     parameter int LINE_W = msn_pkg::HD_LINE_W
 );
