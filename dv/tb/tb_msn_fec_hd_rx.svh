@@ -629,7 +629,7 @@ endtask
 // While a case plays, STATUS and IRQ_STATUS are read every few cycles, and RX_MODE_CHANGE is
 // cleared whenever it is found set, so every switch leaves the pair of read edges between which
 // it was set. A set within a frame of RX_MODE_VALID rising comes from the first header after a
-// lock, which the specification does not call a switch, and is counted apart.
+// lock, which is not a mode switch, and is counted apart.
 localparam longint HEADER_DECISION_CYCLES = 13;  // D_H
 
 longint mode_clear_edge = 0;  // last read that found RX_MODE_CHANGE clear

@@ -11,7 +11,7 @@ module tb_msn_hd_engine_array;
   localparam int SLOT_ID_W = $clog2(SLOTS);
   localparam int POS_W = ROW_W + 1;
   localparam int M_SEL_W = $clog2(M_NUM);
-  localparam int L_D = 16;  // issue to commit, from the specification
+  localparam int L_D = 16;  // issue to commit
   localparam int READ_DELAY = 2;  // store read request to syndromes
   localparam int FIELD = 1 << GF_M;
   localparam int ORDER = FIELD - 1;
@@ -649,9 +649,9 @@ module tb_msn_hd_engine_array;
     return rec;
   endfunction
 
-  // Conflict rule of the specification: more than two recordings drop the decode, two at one
-  // position leave every position to commit, and otherwise every recorded position must be
-  // one of the decode's own, which are then left out.
+  // More than two recordings drop the decode, and two at one position leave every position to
+  // commit. Otherwise every recorded position must be one of the decode's own, and those
+  // positions are left out.
   function automatic verdict_e conflict_verdict(pos_list_t found, pos_list_t recorded,
                                                 output pos_list_t changed);
     bit own;

@@ -127,7 +127,7 @@ module tb_msn_hd_scheduler;
       .o_lof_frame         (lof_frame)
   );
 
-  // SPECIFICATION HELPERS
+  // MODE AND TIMING HELPERS
   // Any value that differs between neighbouring blocks will do as a line stamp.
   function automatic logic [LATENCY_W-1:0] stamp_of(int frame);
     return LATENCY_W'(frame * 977 + 31);
@@ -269,11 +269,11 @@ module tb_msn_hd_scheduler;
   endfunction
 
   // MODEL
-  // Built from the specification: periods start at c(n+1) + D_P, or repeat c(L+1) - c(L) after
-  // a loss at frame L+1; slots follow the pass order and stop at the next period start; block b
-  // is output at max(c(b) + ceil(W T), c(b + W)) + OFFSET and checked at P(b + W - 1) + L_D; a
-  // mode change at frame n ends the old window in c(n) + D_P. The period bookkeeping runs
-  // TICK_LEAD cycles ahead of each period start, as in the design.
+  // Periods start at c(n+1) + D_P, or repeat c(L+1) - c(L) after a loss at frame L+1. Slots
+  // follow the pass order and stop at the next period start. Block b is output at
+  // max(c(b) + ceil(W T), c(b + W)) + OFFSET and checked at P(b + W - 1) + L_D. A mode change
+  // at frame n ends the old window in c(n) + D_P. The period bookkeeping runs TICK_LEAD cycles
+  // ahead of each period start, as in the design.
   task automatic run_model();
     int     epoch;
     bit     lost;
