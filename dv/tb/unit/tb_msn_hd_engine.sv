@@ -211,7 +211,9 @@ module tb_msn_hd_engine;
     while (errors.size() < weight) begin
       candidate = $urandom_range(2 * m - 1);
       taken = 1'b0;
-      foreach (errors[i]) if (errors[i] == candidate) taken = 1'b1;
+      foreach (errors[i]) begin
+        if (errors[i] == candidate) taken = 1'b1;
+      end
       if (!taken) errors.push_back(candidate);
     end
     return errors;
@@ -228,7 +230,9 @@ module tb_msn_hd_engine;
     while (errors.size() < weight) begin
       candidate = ($urandom_range(3) != 0) ? edges[$urandom_range(4)] : $urandom_range(2 * m - 1);
       taken = 1'b0;
-      foreach (errors[i]) if (errors[i] == candidate) taken = 1'b1;
+      foreach (errors[i]) begin
+        if (errors[i] == candidate) taken = 1'b1;
+      end
       if (!taken) errors.push_back(candidate);
     end
     return errors;
@@ -257,7 +261,9 @@ module tb_msn_hd_engine;
     foreach (roots[i]) begin
       if (roots[i] == 0) continue;
       taken = 1'b0;
-      foreach (errors[j]) if (errors[j] == 2 * m - 2 - log_table[roots[i]]) taken = 1'b1;
+      foreach (errors[j]) begin
+        if (errors[j] == 2 * m - 2 - log_table[roots[i]]) taken = 1'b1;
+      end
       if (!taken) errors.push_back(2 * m - 2 - log_table[roots[i]]);
     end
     if ($urandom_range(1) != 0) errors.push_back(2 * m - 1);
@@ -365,7 +371,9 @@ module tb_msn_hd_engine;
   // CHECKS
   function automatic bit same_list(pos_list_t a, pos_list_t b);
     if (a.size() != b.size()) return 1'b0;
-    foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+    foreach (a[i]) begin
+      if (a[i] != b[i]) return 1'b0;
+    end
     return 1'b1;
   endfunction
 
@@ -426,7 +434,9 @@ module tb_msn_hd_engine;
       $fatal(1, "tag %0d latency %0d", vec.tag, cycle - vec.issue_cycle);
     end
     got = {};
-    for (int i = 0; i < T_MAX; i++) if (out_pos_valid[i]) got.push_back(int'(out_pos[i]));
+    for (int i = 0; i < T_MAX; i++) begin
+      if (out_pos_valid[i]) got.push_back(int'(out_pos[i]));
+    end
     got.sort();
     if (got.size() != int'(out_count)) $fatal(1, "tag %0d count disagrees with valid", vec.tag);
     for (int i = 0; i < T_MAX; i++) begin
@@ -438,7 +448,9 @@ module tb_msn_hd_engine;
 
     must_correct = vec.kind == KIND_CORRECTABLE;
     if (must_correct && vec.zero_column) begin
-      foreach (vec.errors[i]) if (in_column(vec.m, vec.errors[i])) must_correct = 1'b0;
+      foreach (vec.errors[i]) begin
+        if (in_column(vec.m, vec.errors[i])) must_correct = 1'b0;
+      end
     end
     if (must_correct) begin
       expected = vec.errors;

@@ -264,7 +264,9 @@ module tb_msn_hd_scheduler;
   function automatic int cfg_index_at(longint t);
     int idx;
     idx = 0;
-    foreach (cfg_q[i]) if (cfg_q[i].cycle <= t) idx = i;
+    foreach (cfg_q[i]) begin
+      if (cfg_q[i].cycle <= t) idx = i;
+    end
     return idx;
   endfunction
 
@@ -422,11 +424,15 @@ module tb_msn_hd_scheduler;
       if (switch_now || (tick && switch_pending)) begin
         longint end_cycle;
         end_cycle = switch_now ? t + 1 : t + TICK_AHEAD;
-        foreach (exp_issue[c]) if (c >= end_cycle) exp_issue.delete(c);
+        foreach (exp_issue[c]) begin
+          if (c >= end_cycle) exp_issue.delete(c);
+        end
         for (int b = 0; b < nframes; b++) begin
           if (acc[b] && block_epoch[b] == epoch && out_cycle[b] >= end_cycle) begin
             exp_out.delete(out_cycle[b]);
-            foreach (exp_check[c]) if (c > t && exp_check[c].block == b) exp_check.delete(c);
+            foreach (exp_check[c]) begin
+              if (c > t && exp_check[c].block == b) exp_check.delete(c);
+            end
             out_cycle[b] = -1;
           end
         end
@@ -735,14 +741,30 @@ module tb_msn_hd_scheduler;
     finish_plan();
     if (index == 7) scen_end = fr[14].c + 77 + longint'($urandom) % 100;
     run_model();
-    foreach (exp_issue[c]) if (c >= scen_end) exp_issue.delete(c);
-    foreach (exp_check[c]) if (c >= scen_end) exp_check.delete(c);
-    foreach (exp_out[c]) if (c >= scen_end) exp_out.delete(c);
-    foreach (fs_at[c]) if (c >= scen_end) fs_at.delete(c);
-    foreach (decision_at[c]) if (c >= scen_end) decision_at.delete(c);
-    foreach (loss_at[c]) if (c >= scen_end) loss_at.delete(c);
-    foreach (sync_on_at[c]) if (c >= scen_end) sync_on_at.delete(c);
-    foreach (beat_at[c]) if (c >= scen_end) beat_at.delete(c);
+    foreach (exp_issue[c]) begin
+      if (c >= scen_end) exp_issue.delete(c);
+    end
+    foreach (exp_check[c]) begin
+      if (c >= scen_end) exp_check.delete(c);
+    end
+    foreach (exp_out[c]) begin
+      if (c >= scen_end) exp_out.delete(c);
+    end
+    foreach (fs_at[c]) begin
+      if (c >= scen_end) fs_at.delete(c);
+    end
+    foreach (decision_at[c]) begin
+      if (c >= scen_end) decision_at.delete(c);
+    end
+    foreach (loss_at[c]) begin
+      if (c >= scen_end) loss_at.delete(c);
+    end
+    foreach (sync_on_at[c]) begin
+      if (c >= scen_end) sync_on_at.delete(c);
+    end
+    foreach (beat_at[c]) begin
+      if (c >= scen_end) beat_at.delete(c);
+    end
     n_issue += exp_issue.num();
     n_checks += exp_check.num();
     n_outs += exp_out.num();
@@ -1017,7 +1039,9 @@ module tb_msn_hd_scheduler;
       found = -1;
       if (exp_discard_from < 0 || t < exp_discard_from || t > exp_discard_from + DISCARD_SPAN)
         $fatal(1, "%0d: discard of slot %0d outside a mode change", t, discard_slot);
-      foreach (exp_discard[i]) if (slot_of[exp_discard[i]] == int'(discard_slot)) found = i;
+      foreach (exp_discard[i]) begin
+        if (slot_of[exp_discard[i]] == int'(discard_slot)) found = i;
+      end
       if (found < 0) $fatal(1, "%0d: discard of slot %0d, not an old block", t, discard_slot);
       exp_discard.delete(found);
       discards_seen++;
@@ -1027,7 +1051,9 @@ module tb_msn_hd_scheduler;
     if (t >= scen_start && t < scen_end) begin
       int w;
       w = w_change_value[0];
-      foreach (w_change_cycle[i]) if (w_change_cycle[i] <= t) w = w_change_value[i];
+      foreach (w_change_cycle[i]) begin
+        if (w_change_cycle[i] <= t) w = w_change_value[i];
+      end
       if (cfg_wait !== (int'(cfg_window) != w))
         $fatal(
             1,

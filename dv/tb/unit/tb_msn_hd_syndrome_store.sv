@@ -227,7 +227,9 @@ module tb_msn_hd_syndrome_store #(
   function automatic int rows_of(int m);
     int rows;
     rows = 1;
-    for (int k = 1; k <= BEAT_ROWS; k++) if (k * m <= BEAT_W && m % k == 0) rows = k;
+    for (int k = 1; k <= BEAT_ROWS; k++) begin
+      if (k * m <= BEAT_W && m % k == 0) rows = k;
+    end
     return rows;
   endfunction
 
@@ -528,7 +530,9 @@ module tb_msn_hd_syndrome_store #(
     if (rand_range(10) < 4) return;
     m = pair_m[NOW][b];
     pending = 1'b0;
-    for (int e = 0; e < E; e++) if (codeword_pos[e].size() != 0) pending = 1'b1;
+    for (int e = 0; e < E; e++) begin
+      if (codeword_pos[e].size() != 0) pending = 1'b1;
+    end
     if (!pending) begin
       codeword_group = rand_range(m / E);
       for (int e = 0; e < E; e++) begin
@@ -548,7 +552,9 @@ module tb_msn_hd_syndrome_store #(
       end
     end
     next = -1;
-    for (int p = 0; p < SLOTS; p++) if (pair_init[NOW][p] && col_src[NOW][p] == b) next = p;
+    for (int p = 0; p < SLOTS; p++) begin
+      if (pair_init[NOW][p] && col_src[NOW][p] == b) next = p;
+    end
     commit_valid = 1'b1;
     commit_pair = SLOT_IDX_W'(b);
     commit_first = ROW_W'(codeword_group * E);
@@ -607,7 +613,9 @@ module tb_msn_hd_syndrome_store #(
     group = rand_range(m / E);
     prev = col_src[NOW][b];
     next = -1;
-    for (int p = 0; p < SLOTS; p++) if (pair_init[NOW][p] && col_src[NOW][p] == b) next = p;
+    for (int p = 0; p < SLOTS; p++) begin
+      if (pair_init[NOW][p] && col_src[NOW][p] == b) next = p;
+    end
     commit_valid = 1'b1;
     commit_pair = SLOT_IDX_W'(b);
     commit_first = ROW_W'(group * E);
