@@ -1,3 +1,4 @@
+// Unit testbench of the HD decoder scheduler against a cycle model.
 module tb_msn_hd_scheduler;
   import msn_pkg::*;
   import msn_hd_sched_pkg::*;
@@ -126,7 +127,7 @@ module tb_msn_hd_scheduler;
       .o_lof_frame         (lof_frame)
   );
 
-  // SPECIFICATION HELPERS
+  // MODE AND TIMING HELPERS
   // Any value that differs between neighbouring blocks will do as a line stamp.
   function automatic logic [LATENCY_W-1:0] stamp_of(int frame);
     return LATENCY_W'(frame * 977 + 31);
@@ -263,16 +264,18 @@ module tb_msn_hd_scheduler;
   function automatic int cfg_index_at(longint t);
     int idx;
     idx = 0;
-    foreach (cfg_q[i]) if (cfg_q[i].cycle <= t) idx = i;
+    foreach (cfg_q[i]) begin
+      if (cfg_q[i].cycle <= t) idx = i;
+    end
     return idx;
   endfunction
 
   // MODEL
-  // Built from the specification: periods start at c(n+1) + D_P, or repeat c(L+1) - c(L) after
-  // a loss at frame L+1; slots follow the pass order and stop at the next period start; block b
-  // is output at max(c(b) + ceil(W T), c(b + W)) + OFFSET and checked at P(b + W - 1) + L_D; a
-  // mode change at frame n ends the old window in c(n) + D_P. The period bookkeeping runs
-  // TICK_LEAD cycles ahead of each period start, as in the design.
+  // Periods start at c(n+1) + D_P, or repeat c(L+1) - c(L) after a loss at frame L+1. Slots
+  // follow the pass order and stop at the next period start. Block b is output at
+  // max(c(b) + ceil(W T), c(b + W)) + OFFSET and checked at P(b + W - 1) + L_D. A mode change
+  // at frame n ends the old window in c(n) + D_P. The period bookkeeping runs TICK_LEAD cycles
+  // ahead of each period start, as in the design.
   task automatic run_model();
     int     epoch;
     bit     lost;
@@ -421,11 +424,15 @@ module tb_msn_hd_scheduler;
       if (switch_now || (tick && switch_pending)) begin
         longint end_cycle;
         end_cycle = switch_now ? t + 1 : t + TICK_AHEAD;
-        foreach (exp_issue[c]) if (c >= end_cycle) exp_issue.delete(c);
+        foreach (exp_issue[c]) begin
+          if (c >= end_cycle) exp_issue.delete(c);
+        end
         for (int b = 0; b < nframes; b++) begin
           if (acc[b] && block_epoch[b] == epoch && out_cycle[b] >= end_cycle) begin
             exp_out.delete(out_cycle[b]);
-            foreach (exp_check[c]) if (c > t && exp_check[c].block == b) exp_check.delete(c);
+            foreach (exp_check[c]) begin
+              if (c > t && exp_check[c].block == b) exp_check.delete(c);
+            end
             out_cycle[b] = -1;
           end
         end
@@ -734,14 +741,30 @@ module tb_msn_hd_scheduler;
     finish_plan();
     if (index == 7) scen_end = fr[14].c + 77 + longint'($urandom) % 100;
     run_model();
-    foreach (exp_issue[c]) if (c >= scen_end) exp_issue.delete(c);
-    foreach (exp_check[c]) if (c >= scen_end) exp_check.delete(c);
-    foreach (exp_out[c]) if (c >= scen_end) exp_out.delete(c);
-    foreach (fs_at[c]) if (c >= scen_end) fs_at.delete(c);
-    foreach (decision_at[c]) if (c >= scen_end) decision_at.delete(c);
-    foreach (loss_at[c]) if (c >= scen_end) loss_at.delete(c);
-    foreach (sync_on_at[c]) if (c >= scen_end) sync_on_at.delete(c);
-    foreach (beat_at[c]) if (c >= scen_end) beat_at.delete(c);
+    foreach (exp_issue[c]) begin
+      if (c >= scen_end) exp_issue.delete(c);
+    end
+    foreach (exp_check[c]) begin
+      if (c >= scen_end) exp_check.delete(c);
+    end
+    foreach (exp_out[c]) begin
+      if (c >= scen_end) exp_out.delete(c);
+    end
+    foreach (fs_at[c]) begin
+      if (c >= scen_end) fs_at.delete(c);
+    end
+    foreach (decision_at[c]) begin
+      if (c >= scen_end) decision_at.delete(c);
+    end
+    foreach (loss_at[c]) begin
+      if (c >= scen_end) loss_at.delete(c);
+    end
+    foreach (sync_on_at[c]) begin
+      if (c >= scen_end) sync_on_at.delete(c);
+    end
+    foreach (beat_at[c]) begin
+      if (c >= scen_end) beat_at.delete(c);
+    end
     n_issue += exp_issue.num();
     n_checks += exp_check.num();
     n_outs += exp_out.num();
@@ -1016,7 +1039,9 @@ module tb_msn_hd_scheduler;
       found = -1;
       if (exp_discard_from < 0 || t < exp_discard_from || t > exp_discard_from + DISCARD_SPAN)
         $fatal(1, "%0d: discard of slot %0d outside a mode change", t, discard_slot);
-      foreach (exp_discard[i]) if (slot_of[exp_discard[i]] == int'(discard_slot)) found = i;
+      foreach (exp_discard[i]) begin
+        if (slot_of[exp_discard[i]] == int'(discard_slot)) found = i;
+      end
       if (found < 0) $fatal(1, "%0d: discard of slot %0d, not an old block", t, discard_slot);
       exp_discard.delete(found);
       discards_seen++;
@@ -1026,7 +1051,9 @@ module tb_msn_hd_scheduler;
     if (t >= scen_start && t < scen_end) begin
       int w;
       w = w_change_value[0];
-      foreach (w_change_cycle[i]) if (w_change_cycle[i] <= t) w = w_change_value[i];
+      foreach (w_change_cycle[i]) begin
+        if (w_change_cycle[i] <= t) w = w_change_value[i];
+      end
       if (cfg_wait !== (int'(cfg_window) != w))
         $fatal(
             1,
