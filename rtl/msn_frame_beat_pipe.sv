@@ -1,4 +1,4 @@
-// Beat pipeline after the word window: two shift stages with scrambling, row mapping and the queue.
+// Beat pipeline that scrambles, maps and queues the frame beats.
 module msn_frame_beat_pipe
   import msn_pkg::*;
 #(

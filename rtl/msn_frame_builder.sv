@@ -1,4 +1,4 @@
-// Transmit frame builder: header, overhead, payload slots and scrambling, up to one beat per cycle.
+// Transmit frame builder, up to one beat per cycle.
 module msn_frame_builder
   import msn_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Frame-level sequence of the transmitter: index, chain start, drain countdown and payload count.
+// Frame sequence of the transmitter.
 module msn_frame_sequencer
   import msn_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// HD component decoder engine: one extended BCH component per cycle, fixed latency.
+// HD component decoder engine, one component per cycle.
 module msn_hd_engine
   import msn_pkg::*;
   import msn_gf_pkg::*;

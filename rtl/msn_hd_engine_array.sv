@@ -1,4 +1,4 @@
-// HD engine array: E component decoders, per-decode conflict records and the slot commit.
+// HD engine array with its conflict records and slot commit.
 module msn_hd_engine_array
   import msn_pkg::*;
   import msn_gf_pkg::gf_t;

@@ -1,4 +1,4 @@
-// Block bookkeeping of the HD decoder: ingest, slot and pair entry allocation, ages and discards.
+// Block bookkeeping of the HD decoder.
 module msn_hd_sched_blocks
   import msn_pkg::*;
   import msn_hd_sched_pkg::*;

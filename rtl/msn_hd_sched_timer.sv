@@ -1,4 +1,4 @@
-// Period timer of the HD decoder: period ticks from frame starts, flywheel after a loss.
+// Period timer of the HD decoder.
 module msn_hd_sched_timer
   import msn_hd_sched_pkg::*;
 (

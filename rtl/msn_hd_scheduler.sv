@@ -1,4 +1,4 @@
-// HD decoder scheduler: period timer, slot schedule, block allocation, checks and output timing.
+// HD decoder scheduler.
 module msn_hd_scheduler
   import msn_pkg::*;
   import msn_hd_sched_pkg::*;

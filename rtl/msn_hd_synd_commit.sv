@@ -1,4 +1,4 @@
-// Commit front end of the syndrome store: own terms per engine and hit vectors per index.
+// Commit front end of the syndrome store.
 module msn_hd_synd_commit
   import msn_hd_synd_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Beat front end of the syndrome store: row syndromes and column terms of one beat.
+// Beat front end of the syndrome store.
 module msn_hd_synd_ingest
   import msn_hd_synd_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// HD window store: received bits, row and column flip planes, and the block output.
+// HD window store and block output.
 module msn_hd_window
   import msn_pkg::*;
 #(

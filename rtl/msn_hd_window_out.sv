@@ -1,4 +1,4 @@
-// Output of the oldest block: data XOR band, packed into beats, with corrected-bit counts.
+// Output of the oldest block of the window.
 module msn_hd_window_out
   import msn_pkg::*;
 #(

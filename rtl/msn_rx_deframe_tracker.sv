@@ -1,4 +1,4 @@
-// Receive header tracking: mode, index prediction, chain, drain countdown and mode switch.
+// Receive header tracking.
 module msn_rx_deframe_tracker
   import msn_pkg::*;
 #(

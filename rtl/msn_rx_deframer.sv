@@ -1,4 +1,4 @@
-// Receive deframer: line words to block beats with decoded and tracked header fields.
+// Receive deframer from line words to block beats.
 module msn_rx_deframer
   import msn_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Receive egress: descrambler, overhead, payload words and the client FIFO.
+// Receive egress to the client stream.
 module msn_rx_egress
   import msn_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Egress elastic FIFO: up to two words written per cycle into two RAM banks, one word read.
+// Egress elastic FIFO in two RAM banks.
 module msn_rx_egress_fifo
   import msn_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Receive latency: cycles from the first line bit of a block to its first client word.
+// Receive latency from the first line bit of a block to its first client word.
 module msn_rx_latency
   import msn_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// SD decoder: soft block buffers, 16 Chase-Pyndiah engines, two-block schedule and output buffer.
+// SD decoder with 16 Chase-Pyndiah engines.
 module msn_sd_decoder
   import msn_pkg::*;
   import msn_sd_pkg::*;

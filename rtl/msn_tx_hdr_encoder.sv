@@ -1,4 +1,4 @@
-// Transmit header: alignment word, field word and its BCH(63,45) plus parity check bits.
+// Transmit header encoder.
 module msn_tx_hdr_encoder
   import msn_pkg::*;
 (
