@@ -626,9 +626,9 @@ endtask
 // Weight-36 product codewords on the line reach the checker as 36 payload bit errors per block.
 // They are counted while the checker is on and not while it is off, and every change of the
 // active bit is recorded for the model with the client words on either side of the apply. The
-// specification places the apply at a receive frame boundary but not at a client word, so the
-// errored blocks are kept frames away from every change and the model checks that the count does
-// not depend on where in that range the change fell.
+// apply lands at a receive frame boundary, not at a fixed client word, so the errored blocks are
+// kept frames away from every change and the model checks that the count does not depend on
+// where in that range the change fell.
 localparam int PRBS_COMMIT_BLOCKS = 2;  // blocks with a codeword in each phase
 localparam int PRBS_APPLY_MARGIN = 8;  // client words past the apply seen on the bus
 localparam real PRBS_DELIVER_FRAMES = 6.0;  // past the output of a block
