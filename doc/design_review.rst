@@ -13,12 +13,10 @@ The table keeps each failing case, its severity, the fix now in the
 specification and the tests or runs that reach it. Where part of a case is
 reached by no test, the row says that it is not covered. A named test runs in
 ``make test`` unless the row names another target, and every HD top-level
-test runs at the product size of 64 engines. In the last full run of
-``.ci/run`` on record, all 118 HD and 21 SD top-level tests of the lists of
-that time passed. Tests added since then (``rx_cfg_early``,
-``rx_mode_restart_hdr_err``, ``rx_mode_restart_hdr_dec`` and the second SD
-seeds among them) are not in that count. The known issues document names any
-test that fails, and the test plan says which targets run outside CI.
+test runs at the product size of 64 engines. In a run of ``.ci/run`` on a
+clean clone of the release tree, all 121 HD and 48 SD top-level tests
+passed. The known issues document names any test that fails, and the test
+plan says which targets run outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -202,8 +200,7 @@ test that fails, and the test plan says which targets run outside CI.
        change at frame 20, ``RX_CFG_WAIT`` checked every cycle).
        ``rx_cfg_traffic`` commits a W change under traffic, checks that the
        old set stays active with ``STATUS.RX_CFG_WAIT`` set until the window
-       is empty, and checks the output against the decoder model. It passed
-       in the last full run of ``.ci/run`` on record.
+       is empty, and checks the output against the decoder model.
    * - R2-3
      - The first block of a chain never gets row decoding, because its
        all-zero predecessor is never received.

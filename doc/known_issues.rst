@@ -10,11 +10,9 @@ targets outside CI named below, and the failing ones are named in
 Tests not run or not in CI
 --------------------------
 
-* Every HD top-level test builds with 64 engines. In the last full run of
-  ``.ci/run`` on record, all 118 HD and 21 SD top-level tests of the lists of
-  that time passed at product size. Tests added to the lists since then
-  (among them ``rx_cfg_early``, ``rx_mode_restart_hdr_err``,
-  ``rx_mode_restart_hdr_dec`` and the second SD seeds) are not in that count.
+* Every HD top-level test builds with 64 engines. In a run of ``.ci/run`` on
+  a clean clone of the release tree before its last comment and document
+  changes, all 121 HD and 48 SD top-level tests passed at product size.
 * ``make test-dec-full`` (the 30 lowest and highest error rates of the
   decoder runs), ``make longrun``, ``make conflict-rules``, ``make synth`` and
   ``make pnr`` run outside CI, to keep ``.ci/run`` near its hour. The 30

@@ -160,7 +160,7 @@ Each figure names the make target that measured it. The targets are those of the
 | SD PRBS31 end to end, 20 frames at 5.0 dB | no error | 1,650 PRBS31 words, the checker locked, 0 errors and no loss of lock, output and counters bit for bit with the model | `make test` (`sd_prbs`) |
 | HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` (`tb_msn_hd_window`, also run at 16 engines) |
 | Clock | 450 MHz on ASAP7 | every synthesized unit meets it before placement except the syndrome store, which misses by 103 ps on the mode select of its commit unit; the full tops have no timing figure | `make synth` |
-<!-- Coverage rows (lines, branches and cover points of `make test`) go here. -->
+| RTL coverage of the test run, 191 runs merged | 90% of lines and of branches, every cover point of the test plan | lines 2,595 of 2,600 (99.8%), branches 1,115 of 1,123 (99.3%), 51 of 52 cover points hit; `cp_restart_crossing_drop` is a listed known miss | `make test` |
 
 ### HD latency per mode
 
