@@ -85,6 +85,9 @@ SD build (`msn_fec_sd`, 200 Gb/s on a line of 640 three-bit soft samples):
 The points a user must know are listed below. `doc/known_issues.rst` gives
 these with their reasons, and every other open point, waiver and weakness.
 
+- Timing closure is not complete. The syndrome store misses 450 MHz by
+  103 ps before placement on the mode select of its commit unit, and the
+  window band row misses hold by 21 ps after layout.
 - Every unit is synthesized and timed on its own before placement, with 30%
   of the period as the budget of each port. The full tops are neither
   synthesized nor timed as one, so the paths between units have not been timed
