@@ -7,7 +7,7 @@ faults that they could show. A second reading of the plan found five more
 cases (R2 rows), and specifying the receive mode change found R3-1. A reading
 of the HD decoder once it was in the receive path found the R4 rows, and the
 DR-1 stress test found R5-1. A long burst at full SD line rate found R6-1,
-and synthesis of the syndrome store found R6-2.
+and synthesis of the syndrome store found R6-2 and R6-3.
 
 The table keeps each failing case, its severity, the fix now in the
 specification and the tests or runs that reach it. Where part of a case is
@@ -400,3 +400,18 @@ plan says which targets run outside CI.
        Synthesis: ``make synth UNITS=msn_hd_synd_commit`` (511,723 cells,
        timed within 7 GB, 103 ps short in its mode select) and
        ``UNITS=msn_hd_syndrome_store``.
+   * - R6-3
+     - Every unit is timed on its own with 30% of the period on each port, so
+       a path that crosses units is never timed with its real driver and
+       load. The ready chain from the encoder through the frame builder into
+       the ingress passes two units combinationally (about 1.1 ns added up
+       from the unit reports), and the receive soft reset and flush leave one
+       flop of the register block for about 118,000, 194,000 and 307,000
+       flops of the engine array, syndrome store and window.
+     - serious (timing of the tops unknown)
+     - None yet. The tops must be timed from the unit netlists and their
+       timing models, and every path that misses registered or pipelined,
+       with the reset cycle counts of the specification updated where a
+       stage is added.
+     - Not covered. ``make synth`` times each unit alone (known issues,
+       Synthesis and layout).
