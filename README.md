@@ -126,8 +126,8 @@ eqy with yices and Bitwuzla, and Python 3.11 with NumPy, galois and pytest.
 
 The HD top-level testbench builds with 64 engines, and the HD and SD
 testbenches verilate their decoder engine once as a hierarchical block. The
-test plan gives the build time and memory to expect. CI takes about an hour on
-8 cores.
+test plan gives the build time and memory to expect. A run of `.ci/run` on a
+clean clone took 48.5 minutes on 8 cores, with 6.4 GB in its largest process.
 
 ## Measured results
 
