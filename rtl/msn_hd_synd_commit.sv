@@ -55,6 +55,9 @@ module msn_hd_synd_commit
 
   typedef logic [M_NUM-1:0][15:0] mode_table_t;
   typedef logic [NUM_S-1:0][FIELD_SIZE*GF_M-1:0] pow_tables_t;
+  typedef logic [NUM_S-1:0][GF_M-1:0][GF_M-1:0] scale_t;
+  typedef scale_t [M_NUM-1:0][GROUPS-1:0] scale_table_t;
+  typedef logic [M_NUM-1:0][GROUPS-1:0] group_table_t;
 
   function automatic mode_table_t m_values();
     mode_table_t values;
@@ -83,34 +86,60 @@ module msn_hd_synd_commit
   localparam mode_table_t M_VALUE = m_values();
   localparam pow_tables_t POW = pow_tables();
 
+  // Column i of a scale matrix is the slot constant alpha^((2s+1)x) times alpha^i. The product is
+  // linear in the constant, so each column is a sum of powers alpha^(b+i) picked by its bits.
+  function automatic scale_t scale_matrix(logic [GF_M-1:0] exponent);
+    scale_t scale;
+    logic [GF_M-1:0] power;
+    scale = '0;
+    for (int s = 0; s < NUM_S; s++) begin
+      power = POW[s][exponent*GF_M+:GF_M];
+      for (int i = 0; i < GF_M; i++) begin
+        for (int b = 0; b < GF_M; b++) begin
+          if (power[b]) scale[s][i] ^= POW[0][(b+i)*GF_M+:GF_M];
+        end
+      end
+    end
+    return scale;
+  endfunction
+
+  // The first component of a commit is a multiple of E, so the scales of every mode and group
+  // are constants. The row scale exponent is 2m - 2 - first, the column one m - 2 - first.
+  function automatic scale_table_t scale_table(bit column);
+    scale_table_t table_out;
+    logic [GF_M-1:0] exponent;
+    for (int v = 0; v < M_NUM; v++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (column) exponent = GF_M'(M_VALUE[v]) - GF_M'(2) - GF_M'(g * E);
+        else exponent = GF_M'(2 * M_VALUE[v] - 2) - GF_M'(g * E);
+        table_out[v][g] = scale_matrix(exponent);
+      end
+    end
+    return table_out;
+  endfunction
+
+  function automatic group_table_t last_groups();
+    group_table_t last;
+    for (int v = 0; v < M_NUM; v++) begin
+      for (int g = 0; g < GROUPS; g++) last[v][g] = (g + 1) * E == int'(M_VALUE[v]);
+    end
+    return last;
+  endfunction
+
+  localparam scale_table_t ROW_SCALE = scale_table(1'b0);
+  localparam scale_table_t COLUMN_SCALE = scale_table(1'b1);
+  localparam group_table_t LAST_GROUP = last_groups();
+
   // MODE
-  logic [POS_W-1:0] m_value;
-  logic [ GF_M-1:0] own_base;  // 2m - 2
-  logic [ GF_M-1:0] row_scale_exponent;
-  logic [ GF_M-1:0] column_scale_exponent;
-  logic             last_group;
+  logic [GROUP_W-1:0] group;
+  logic [  POS_W-1:0] m_value;
+
+  assign group = GROUP_W'(i_first >> E_IDX_W);
 
   always_comb begin
     m_value = '0;
     for (int v = 0; v < M_NUM; v++) begin
       if (i_m_sel == M_SEL_W'(v)) m_value = POS_W'(M_VALUE[v]);
-    end
-    own_base = GF_M'(2 * m_value - 2);
-    row_scale_exponent = own_base - GF_M'(i_first);
-    column_scale_exponent = GF_M'(m_value) - GF_M'(2) - GF_M'(i_first);
-    last_group = POS_W'(i_first) == m_value - POS_W'(E);
-  end
-
-  // FLIP DECODE
-  logic [E-1:0][T_MAX-1:0]            row_half;
-  logic [E-1:0][T_MAX-1:0][ROW_W-1:0] index;
-
-  always_comb begin
-    for (int e = 0; e < E; e++) begin
-      for (int t = 0; t < T_MAX; t++) begin
-        row_half[e][t] = i_pos[e][t] >= m_value;
-        index[e][t]    = row_half[e][t] ? ROW_W'(i_pos[e][t] - m_value) : ROW_W'(i_pos[e][t]);
-      end
     end
   end
 
@@ -157,35 +186,9 @@ module msn_hd_synd_commit
     end
   end
 
-  // SLOT SCALES
-  // Column i of a scale matrix is the per-slot constant times alpha^i. The product is linear in
-  // the constant, so each column is a sum of powers alpha^(b+i) picked by its bits.
-  logic [NUM_S-1:0][GF_M-1:0]           row_power;
-  logic [NUM_S-1:0][GF_M-1:0]           column_power;
-  logic [NUM_S-1:0][GF_M-1:0][GF_M-1:0] row_scale;
-  logic [NUM_S-1:0][GF_M-1:0][GF_M-1:0] column_scale;
-
-  always_comb begin
-    for (int s = 0; s < NUM_S; s++) begin
-      row_power[s]    = POW[s][row_scale_exponent*GF_M+:GF_M];
-      column_power[s] = POW[s][column_scale_exponent*GF_M+:GF_M];
-    end
-  end
-
-  always_comb begin
-    row_scale = '0;
-    column_scale = '0;
-    for (int s = 0; s < NUM_S; s++) begin
-      for (int i = 0; i < GF_M; i++) begin
-        for (int b = 0; b < GF_M; b++) begin
-          row_scale[s][i] ^= POW[0][(b+i)*GF_M+:GF_M] & {GF_M{row_power[s][b]}};
-          column_scale[s][i] ^= POW[0][(b+i)*GF_M+:GF_M] & {GF_M{column_power[s][b]}};
-        end
-      end
-    end
-  end
-
   // INPUT STAGE
+  // The mode value is registered once per engine, because it feeds the half and index of every
+  // flip in the next stage and one copy would drive thousands of pins.
   logic                                            valid_r;
   logic [SLOT_IDX_W-1:0]                           pair_r;
   logic [SLOT_IDX_W-1:0]                           prev_r;
@@ -195,11 +198,12 @@ module msn_hd_synd_commit
   logic [   GROUP_W-1:0]                           group_r;
   logic                                            last_group_r;
   logic [         E-1:0][    T_MAX-1:0]            flip_valid_r;
-  logic [         E-1:0][    T_MAX-1:0]            row_half_r;
-  logic [         E-1:0][    T_MAX-1:0][ROW_W-1:0] index_r;
+  logic [         E-1:0][    T_MAX-1:0][POS_W-1:0] pos_r;
+  (* keep *)
+  logic [         E-1:0][    POS_W-1:0]            m_value_r;
   logic [         E-1:0][SYND_BITS-1:0]            own_synd_r;
-  logic [     NUM_S-1:0][     GF_M-1:0][ GF_M-1:0] row_scale_r;
-  logic [     NUM_S-1:0][     GF_M-1:0][ GF_M-1:0] column_scale_r;
+  scale_t                                          row_scale_r;
+  scale_t                                          column_scale_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -220,8 +224,8 @@ module msn_hd_synd_commit
         prev_valid_r <= i_prev_valid;
         next_r       <= i_next;
         next_valid_r <= i_next_valid;
-        group_r      <= GROUP_W'(i_first >> E_IDX_W);
-        last_group_r <= last_group;
+        group_r      <= group;
+        last_group_r <= LAST_GROUP[i_m_sel][group];
         flip_valid_r <= i_flip_valid;
       end
     end
@@ -229,15 +233,28 @@ module msn_hd_synd_commit
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      row_half_r     <= row_half;
-      index_r        <= index;
-      row_scale_r    <= row_scale;
-      column_scale_r <= column_scale;
+      pos_r          <= i_pos;
+      m_value_r      <= {E{m_value}};
+      row_scale_r    <= ROW_SCALE[i_m_sel][group];
+      column_scale_r <= COLUMN_SCALE[i_m_sel][group];
     end
   end
 
   always_ff @(posedge i_clk) begin
     own_synd_r <= own_synd;
+  end
+
+  // FLIP DECODE
+  logic [E-1:0][T_MAX-1:0]            row_half;
+  logic [E-1:0][T_MAX-1:0][ROW_W-1:0] index;
+
+  always_comb begin
+    for (int e = 0; e < E; e++) begin
+      for (int t = 0; t < T_MAX; t++) begin
+        row_half[e][t] = pos_r[e][t] >= m_value_r[e];
+        index[e][t]    = row_half[e][t] ? ROW_W'(pos_r[e][t] - m_value_r[e]) : ROW_W'(pos_r[e][t]);
+      end
+    end
   end
 
   // HIT VECTORS
@@ -258,8 +275,8 @@ module msn_hd_synd_commit
 
     always_comb begin
       for (int t = 0; t < T_MAX; t++) begin
-        chunk_hit[t] = CHUNKS'(flip[e][t]) << (POS_W'(index_r[e][t]) >> CHUNK_W);
-        chunk_bit[t] = CHUNK'(1) << index_r[e][t][CHUNK_W-1:0];
+        chunk_hit[t] = CHUNKS'(flip[e][t]) << (POS_W'(index[e][t]) >> CHUNK_W);
+        chunk_bit[t] = CHUNK'(1) << index[e][t][CHUNK_W-1:0];
       end
     end
 
@@ -268,8 +285,8 @@ module msn_hd_synd_commit
       column_units = '0;
       for (int c = 0; c < CHUNKS; c++) begin
         for (int t = 0; t < T_MAX; t++) begin
-          row_units[c] |= chunk_bit[t] & {CHUNK{chunk_hit[t][c] && row_half_r[e][t]}};
-          column_units[c] |= chunk_bit[t] & {CHUNK{chunk_hit[t][c] && !row_half_r[e][t]}};
+          row_units[c] |= chunk_bit[t] & {CHUNK{chunk_hit[t][c] && row_half[e][t]}};
+          column_units[c] |= chunk_bit[t] & {CHUNK{chunk_hit[t][c] && !row_half[e][t]}};
         end
       end
     end
