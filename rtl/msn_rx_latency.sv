@@ -116,13 +116,15 @@ module msn_rx_latency
     end else begin
       if (parsed_r) announced_r <= announced_r + ORDINAL_W'(i_block_count);
       if (i_word_out) taken_r <= taken_r + 1'b1;
-      if (push) begin
-        queue_valid_r[tail_r] <= 1'b1;
-        tail_r <= tail_r + 1'b1;
-      end
+      // A push into a full ring lands in the entry that pops in the same cycle, so the pop
+      // clears its flag first.
       if (pop) begin
         queue_valid_r[head_r] <= 1'b0;
         head_r <= head_r + 1'b1;
+      end
+      if (push) begin
+        queue_valid_r[tail_r] <= 1'b1;
+        tail_r <= tail_r + 1'b1;
       end
     end
   end
@@ -141,7 +143,7 @@ module msn_rx_latency
 `ifndef SYNTHESIS
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-                   push |-> !queue_valid_r[tail_r])
+                   push |-> !queue_valid_r[tail_r] || pop && tail_r == head_r)
   else $error("more than %0d blocks wait for their first client word", QUEUE);
 
   a_words_announced :

@@ -205,12 +205,12 @@ module msn_fv_rx_latency
   end
 
   // INPUT CONTRACT
-  // A block with words is parsed only while a queue entry is free (the unit's own assertion), the
+  // A block with words is parsed only while a queue entry is free or the head pops, the
   // egress sends only words that parsed blocks announced, and it holds far fewer words than the
   // ordinals count.
   logic contract_met;
 
-  assign contract_met = (!push || int'(count_r) < QUEUE) && (!i_word_out || outstanding_r != '0)
+  assign contract_met = (!push || int'(count_r) < QUEUE || pop) && (!i_word_out || outstanding_r != '0)
       && (!parsed_r || int'(outstanding_r) + int'(i_block_count) < 2 ** ORDINAL_W);
 
   // CHECKS
