@@ -292,11 +292,6 @@ Weaknesses
   block bit errors at 3e-3 reads 32 drops against 29 from the model, with
   gaps of 55 and 400 cycles. ``rx_mode_split_header`` has no line errors and
   is not affected.
-* The block queue of ``msn_rx_latency`` loses a block if one is pushed into
-  a full ring in the cycle in which the head pops. Its own assertion
-  ``a_queue_room`` forbids that case, and its proof assumes it. The ring has
-  four entries, and the assertion held in every test of ``make test``, but
-  nothing in the unit itself prevents the case.
 * The stored-syndrome checker stops comparing a neighbour pair when a commit
   marks it as not existing, so a flag cleared in error is caught only by the
   output comparison with the model.

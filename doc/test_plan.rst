@@ -989,11 +989,10 @@ first words between the words taken and the words announced, and the entry
 of each tagged block.
 
 The inputs are free apart from this contract: a block with words is parsed
-only while an entry is free (the unit's own assertion), a client word leaves
-only when parsed blocks have announced it, and fewer words are outstanding
-than the ordinals count. The unit's assertion forbids a push into a full ring
-even in a cycle in which the head pops, because the pop would then clear the
-valid bit that the push sets. A reset or a synchronous reset may come in any
+only while an entry is free or the head pops in the same cycle (the unit's
+own assertion), a client word leaves only when parsed blocks have announced
+it, and fewer words are outstanding than the ordinals count. A push into a
+full ring in the cycle of a pop takes the entry that the pop frees. A reset or a synchronous reset may come in any
 cycle. The proof keeps the shipped four entries and cuts stamps to 6 bits in a
 copy of ``msn_pkg`` and word ordinals to 5 bits in a copy of the unit, because
 at 16 and 10 bits the induction step had not ended after ten minutes with
