@@ -45,8 +45,24 @@ box_models = $(MODELS_$(1)) \
   $(foreach box,$(filter-out $(MODELS_$(1)),$(BLACKBOXES_$(1))),$(call box_models,$(box)))
 box_units = $(foreach box,$(BLACKBOXES_$(1)),$(box) $(call box_units,$(box)))
 TOP_UNITS := $(HD_UNITS) $(SD_UNITS)
-ALL_BOXES := $(sort $(foreach unit,$(TOP_UNITS),$(call box_units,$(unit))))
-ALL_MODELS := $(sort $(foreach unit,$(TOP_UNITS) $(ALL_BOXES),$(MODELS_$(unit))))
+LARGE_BOXES := $(sort $(foreach unit,$(TOP_UNITS),$(call box_units,$(unit))))
+
+# TOP LEVEL
+# The HD top is timed from its own netlist, in which every unit is a black box linked as the timing
+# model of its own netlist, so that every path between units sees the arcs of its real driver and
+# load. The decoder is timed in the same way from its four units. Models of the large units are
+# written from their port slack. The others come from write_timing_model, which keeps the paths
+# that pass through a unit from input to output.
+HD_TOP_BOXES := msn_regs msn_perf_mon msn_tx_ingress msn_frame_builder msn_hd_encoder msn_tx_gearbox \
+  msn_rx_aligner msn_rx_deframer msn_hd_decoder msn_rx_egress msn_rx_latency msn_prbs_checker
+BLACKBOXES_msn_fec_hd := $(HD_TOP_BOXES)
+MODELS_msn_fec_hd := $(HD_TOP_BOXES)
+BLACKBOXES_msn_hd_decoder := msn_hd_scheduler $(HD_UNITS)
+MODELS_msn_hd_decoder := $(BLACKBOXES_msn_hd_decoder)
+PORT_MODELS += msn_hd_decoder $(HD_UNITS)
+
+ALL_BOXES := $(sort $(foreach unit,$(TOP_UNITS) msn_fec_hd,$(call box_units,$(unit))))
+ALL_MODELS := $(sort $(foreach unit,$(TOP_UNITS) msn_fec_hd $(ALL_BOXES),$(MODELS_$(unit))))
 # SAT-based resource sharing ran for over ten minutes on the array shell without finishing,
 # so the large units and their black boxes are synthesized flat without it. The whole syndrome
 # store ran out of 8 GB in the coarse passes, so each group of index units is a black box. The
@@ -54,7 +70,8 @@ ALL_MODELS := $(sort $(foreach unit,$(TOP_UNITS) $(ALL_BOXES),$(MODELS_$(unit)))
 # ABC maps each of them once. They keep the ABC speed script. The area script ran out of 8 GB in
 # ABC on a store group and on the window output unit.
 FLAT_ARGS := SYNTH_HIERARCHICAL=0 SYNTH_ARGS="-noabc -noshare"
-$(foreach unit,$(TOP_UNITS) $(filter-out msn_hd_engine msn_hd_conflict_record msn_sd_engine,$(ALL_BOXES)), \
+$(foreach unit,$(TOP_UNITS) msn_fec_hd msn_hd_decoder \
+  $(filter-out msn_hd_engine msn_hd_conflict_record msn_sd_engine,$(LARGE_BOXES)), \
   $(eval FLOW_ARGS_$(unit) := $(FLAT_ARGS)))
 # ABC did not finish a whole store group in 40 minutes, so the group is cut before mapping into
 # the cones of its 64 index units (41 bits of the next value of each slot register), and ABC
