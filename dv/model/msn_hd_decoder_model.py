@@ -299,7 +299,8 @@ class Window:
     blocks: list
     end: str  # "stream", "loss" or "mode"
     periods: list = field(default_factory=list)  # P(n), flywheel periods included
-    stop: int | None = None  # end of the last period when a mode change ends the window
+    stop: int | None = None  # E(n) when a mode change ends the window
+    last_period: int | None = None  # P(n) of the last drain block, when it starts before E(n)
     cfg: DecoderConfig | None = None  # receive set when the window opens
     changes: list = field(default_factory=list)  # (first period start, set) of later commits
 
@@ -380,14 +381,18 @@ class WindowRun:
     def run(self) -> WindowLog:
         w, m, e = self.cfg.window, self.m, self.cfg.engines
         periods = self.win.periods
+        starts = periods + ([self.win.last_period] if self.win.last_period is not None else [])
+        stop = self.win.stop
         events = []
-        for n, start in enumerate(periods):
+        for n, start in enumerate(starts):
             current = self.cfg
             for first, new in self.win.changes:
                 if start >= first:
                     current = new
             order = slot_order(w, current.passes_for(m), m, e)
-            limit = periods[n + 1] if n + 1 < len(periods) else self.win.stop
+            limit = starts[n + 1] if n + 1 < len(starts) else stop
+            if limit is not None and stop is not None:
+                limit = min(limit, stop)
             for i, (k, j0) in enumerate(order):
                 cycle = start + i
                 if limit is not None and cycle >= limit:
@@ -649,12 +654,26 @@ def output_cycle(win: Window, b: int, cfg: DecoderConfig) -> int | None:
     return start
 
 
+def mode_end(first: int, header: int) -> int:
+    """E(n) from c(n) and h(n) of the first frame of the new mode.
+
+    The decoder prepares a period three cycles ahead of its start, so a header decision that
+    comes later than that ends the old mode at the decision, even before c(n) + D_P.
+    """
+    if header + D_H <= first + D_P - 3:
+        return first + D_P
+    return header + D_H
+
+
 def _periods(win: Window, cfg: DecoderConfig) -> None:
     blocks = win.blocks
     for n, blk in enumerate(blocks):
         if win.end == "mode" and n == len(blocks) - 1:
-            # the period of the last drain block never starts, the new mode's block arrives
-            win.stop = max(blk.next_cycle + D_P, blk.next_header + D_H)
+            win.stop = mode_end(blk.next_cycle, blk.next_header)
+            # A gap inside the new header lets the period of the last drain block start. Its
+            # slots decode only blocks that are discarded, but their drops still count.
+            if win.stop > blk.next_cycle + D_P:
+                win.last_period = blk.next_cycle + D_P
             return
         if blk.next_cycle is None:
             return

@@ -815,3 +815,94 @@ def test_a_split_header_holds_the_output_and_the_old_window():
     assert window.blocks[b - 1].output_cycle < header_word + 10
     words, users, _ = result.words()
     assert np.array_equal(words, sent_words(sent, result)) and not users.any()
+
+
+def split_mode_change(gap, rate=3e-3, seed=5):
+    """A t change at m = 320 whose first new header is split by gap idle cycles, with line
+    errors, and the cycles c(n), h(n) of that first new frame."""
+    old, new = mm.mode_value(320, 2), mm.mode_value(320, 4)
+    cmax = mm.mode_info(old).count_max
+    frames, sent = transmit(old, [0, 0, cmax, 61, cmax, 70, cmax] + [0] * 12, drains=(6, new))
+    first_new = 7 + mm.DRAIN_FRAMES
+    offset = (mm.HD_LINE_W - 64 - sum(len(f.bits) for f in frames[:first_new])) % mm.HD_LINE_W
+    bits, starts = line_bits(frames, offset=offset)
+    noisy, _ = mm.add_errors(bits, rate, np.random.default_rng(seed))
+    header_word = (starts[first_new] + mm.HDR_W - 1) // mm.HD_LINE_W
+    assert header_word == starts[first_new] // mm.HD_LINE_W + 1
+    result = receive(noisy, gaps={header_word: gap}, trace=True)
+    assert [w.end for w in result.windows] == ["mode", "stream"]
+    assert result.counters["hdr_err"] == 0
+    return result, header_word + 9, header_word + 10 + gap
+
+
+def test_the_last_old_period_runs_until_the_header_decision():
+    gap = 70
+    result, first_cycle, header_cycle = split_mode_change(gap)
+    old_window = result.windows[0]
+    log = result.logs[0]
+    last = len(old_window.periods)
+    cfg = dm.DecoderConfig()
+    start = first_cycle + dm.D_P
+    assert old_window.stop == dm.mode_end(first_cycle, header_cycle) == header_cycle + dm.D_H
+    assert old_window.last_period == start
+
+    # the period of the last drain block issues from c(n) + D_P until E(n), in its own order
+    order = dm.slot_order(cfg.window, cfg.passes_for(320), 320, cfg.engines)
+    tail = [slot for slot in log.slots if slot[1] == last]
+    assert tail and min(s[0] for s in tail) >= start
+    assert max(s[0] for s in tail) < old_window.stop
+    for cycle, n, k, b, j0 in tail:
+        assert order[cycle - start] == (k, j0)
+        assert b == n - cfg.window + 1 + k
+    blocks = old_window.blocks
+    span = min(len(order), old_window.stop - start)
+    expected = [i for i, (k, _) in enumerate(order[:span])
+                if blocks[last - cfg.window + 1 + k].pred != "none"]
+    assert sorted(cycle - start for cycle, *_ in tail) == expected
+    assert all(cycle < start for cycle, n, *_ in log.slots if n == last - 1)
+
+    # its decodes change only discarded blocks, and their drops count
+    late = [dec for _, dec, _ in log.drops if dec.period == last]
+    assert late
+    assert sum(blk.drops for win in result.windows for blk in win.blocks) \
+        == result.counters["decode_drop"] == sum(len(lg.drops) for lg in result.logs)
+    touched = {blk for _, blk, _, _, dec in log.toggles if dec.period == last}
+    assert touched and all(old_window.blocks[b].output_cycle is None for b in touched)
+    assert all(old_window.blocks[b].discarded for b in touched)
+
+    # the same line without the gap ends the old mode at c(n) + D_P, and only the drops differ
+    plain, first_plain, header_plain = split_mode_change(0)
+    assert plain.windows[0].last_period is None
+    assert plain.windows[0].stop == first_plain + dm.D_P
+    assert not [slot for slot in plain.logs[0].slots if slot[1] == last]
+    words, users, _ = result.words()
+    plain_words, plain_users, _ = plain.words()
+    assert np.array_equal(words, plain_words) and np.array_equal(users, plain_users)
+    counters = dict(result.counters, decode_drop=None)
+    assert counters == dict(plain.counters, decode_drop=None)
+    assert result.counters["decode_drop"] == plain.counters["decode_drop"] + len(late)
+
+
+def test_a_late_header_decision_ends_the_old_mode_early():
+    c = 1000
+    assert dm.mode_end(c, c + 1) == c + dm.D_P
+    assert dm.mode_end(c, c + dm.D_P - 3 - dm.D_H) == c + dm.D_P
+    assert dm.mode_end(c, c + dm.D_P - 2 - dm.D_H) == c + dm.D_P - 2
+    assert dm.mode_end(c, c + dm.D_P - dm.D_H) == c + dm.D_P
+    assert dm.mode_end(c, c + dm.D_P + 1 - dm.D_H) == c + dm.D_P + 1
+
+    # with slots that fill the period, the period before the last drain block is cut at E(n)
+    old, new = mm.mode_value(256, 2), mm.mode_value(320, 3)
+    frames, _ = transmit(old, [0, 0, 30, 49, 49, 20] + [0] * 10, drains=(5, new))
+    first_new = 6 + mm.DRAIN_FRAMES
+    offset = (mm.HD_LINE_W - 64 - sum(len(f.bits) for f in frames[:first_new])) % mm.HD_LINE_W
+    bits, starts = line_bits(frames, offset=offset)
+    noisy, _ = mm.add_errors(bits, 3e-3, np.random.default_rng(3))
+    header_word = (starts[first_new] + mm.HDR_W - 1) // mm.HD_LINE_W
+    gap = dm.D_P - 2 - dm.D_H - 1
+    result = receive(noisy, dm.DecoderConfig(engines=16), gaps={header_word: gap}, trace=True)
+    old_window = result.windows[0]
+    first_cycle = header_word + 9
+    assert old_window.stop == first_cycle + dm.D_P - 2
+    assert old_window.last_period is None
+    assert max(slot[0] for slot in result.logs[0].slots) == old_window.stop - 1
