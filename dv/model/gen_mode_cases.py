@@ -21,6 +21,9 @@ GAP_CASE_NAME = "rx_mode_gap"
 GAP_CYCLES = 80  # idle cycles after the header of the first new-mode frame
 SPLIT_CASE_NAME = "rx_mode_split_header"
 SPLIT_CYCLES = 400  # idle cycles inside the header of the first new-mode frame
+SPLIT_NOISY_CASE_NAME = "rx_mode_split_noisy"
+SPLIT_NOISY_CYCLES = 70  # puts the second-pass row commits of the last old block after the gap
+SPLIT_NOISY_RATE = 3e-3  # block bit errors of the noisy split-header case
 RISE_CASE_NAME = "rx_mode_t_rise"
 RISE_ALTERNATING = mm.RX_WINDOW_MAX + 3  # new frames without two adjacent decoded headers, odd
 NOISY_CASE_NAME = "rx_mode_lost_noisy"
@@ -390,19 +393,26 @@ def build_rise(out_dir, command: str) -> list:
 
 
 # A normal countdown from t = 2 to t = 4 at m = 320 whose first new header is split over two
-# line words, with SPLIT_CYCLES idle cycles between them, so the header decision of that frame
-# comes long after its frame start.
-def build_split(out_dir, command: str) -> list:
+# line words, with idle cycles between them, so the header decision of that frame comes long
+# after its frame start.
+def split_line(name: str, idle: int, error_rate: float = 0.0):
     steps, first_t4 = gap_plan()
+    steps[first_t4].note = f"first t=4 frame, {idle} idle cycles inside its header"
     start = build_line(steps)[2][first_t4]
     offset = (mm.HD_LINE_W - 64 - start) % mm.HD_LINE_W
-    line, sent, starts, _ = build_line(steps, offset=offset)
+    line, sent, starts, _ = build_line(steps, offset=offset, error_rate=error_rate)
     first_word = starts[first_t4] // mm.HD_LINE_W
     gap_word = (starts[first_t4] + mm.HDR_W - 1) // mm.HD_LINE_W
     if gap_word != first_word + 1:
-        raise RuntimeError(f"{SPLIT_CASE_NAME}: the header of frame {first_t4} is not split")
+        raise RuntimeError(f"{name}: the header of frame {first_t4} is not split")
     cycles = np.arange(len(line), dtype=np.int64)
-    cycles[gap_word:] += SPLIT_CYCLES
+    cycles[gap_word:] += idle
+    return steps, first_t4, offset, line, sent, starts, first_word, gap_word, cycles
+
+
+def build_split(out_dir, command: str) -> list:
+    steps, first_t4, offset, line, sent, starts, first_word, gap_word, cycles = split_line(
+        SPLIT_CASE_NAME, SPLIT_CYCLES)
     run = dm.run(line, cycles)
     words, users, _ = run.words()
     res = mm.receive(line.reshape(-1))
@@ -418,6 +428,45 @@ def build_split(out_dir, command: str) -> list:
              "the expected words come from the HD decoder model with the line cycles of the gap"]
     return write_decoder_case(Path(out_dir) / SPLIT_CASE_NAME, SPLIT_CASE_NAME, steps, line,
                               {gap_word: SPLIT_CYCLES}, run, notes, command,
+                              [f"offset={offset}"] + switch_keys(steps, starts, [first_t4], res))
+
+
+# The same countdown with errors in every block and a shorter gap inside the first new header.
+# The old mode then runs the period of its last drain block from c(n) + D_P until the header
+# decision, and row flips of that block by its second pass commit just after the first beat of
+# the new block, whose pair entry was cleared by the chain restart.
+def build_split_noisy(out_dir, command: str) -> list:
+    name = SPLIT_NOISY_CASE_NAME
+    steps, first_t4, offset, line, sent, starts, first_word, gap_word, cycles = split_line(
+        name, SPLIT_NOISY_CYCLES, SPLIT_NOISY_RATE)
+    run = dm.run(line, cycles, trace=True)
+    res = mm.receive(line.reshape(-1))
+    if res.counters["mode_change"] != 1 or run.counters["hdr_err"]:
+        raise RuntimeError(f"{name}: {res.counters['mode_change']} mode changes, "
+                           f"decoder model counters {run.counters}")
+    old = run.windows[0]
+    last = len(old.blocks) - 1
+    if old.last_period is None:
+        raise RuntimeError(f"{name}: the period of the last drain block does not start")
+    late = [dec for _, dec, _ in run.logs[0].drops if dec.issue >= old.last_period]
+    rows = [cycle for cycle, blk, _, _, dec in run.logs[0].toggles
+            if blk == last and dec.issue >= old.last_period and cycle >= cycles[gap_word]]
+    if not late or not rows:
+        raise RuntimeError(f"{name}: {len(late)} drops and {len(rows)} row flips of the last "
+                           "drain block after the gap in its own period")
+    if run.counters["corr_ones"] + run.counters["corr_zeros"] == 0:
+        raise RuntimeError(f"{name}: no bit corrected")
+    notes = [f"header bits 0 to 63 of frame {first_t4} end line word {first_word}, and the "
+             f"{SPLIT_NOISY_CYCLES} idle cycles come before line word {gap_word}, which holds "
+             "the rest",
+             f"binary-symmetric errors at {SPLIT_NOISY_RATE:g} in the block bits of every "
+             "frame, none in the headers",
+             f"the last old period runs from cycle {old.last_period} to {old.stop - 1} of the "
+             f"line cycles, where {len(late)} of its decodes are dropped, and {len(rows)} row "
+             f"flips of the block of frame {first_t4 - 1} commit after the gap",
+             "the expected words come from the HD decoder model with the line cycles of the gap"]
+    return write_decoder_case(Path(out_dir) / name, name, steps, line,
+                              {gap_word: SPLIT_NOISY_CYCLES}, run, notes, command,
                               [f"offset={offset}"] + switch_keys(steps, starts, [first_t4], res))
 
 
@@ -678,6 +727,7 @@ def build(out_dir, command: str | None = None) -> list:
     return [(folder / name, (folder / name).stat().st_size)
             for name in ("rx_line.hex", "rx_expect.hex", "case.txt")] + build_gap(out_dir, command) \
         + build_rise(out_dir, command) + build_split(out_dir, command) \
+        + build_split_noisy(out_dir, command) \
         + build_noisy(out_dir, command) + build_restart(out_dir, command) \
         + build_restart(out_dir, command, first_decoded=True)
 
