@@ -271,27 +271,14 @@ Weaknesses
   L_D + 2 cycles by ``msn_hd_decoder``. ``tb_msn_hd_syndrome_store`` applies
   the same drop in its own reference and requires such crossings on every
   seed, so it tests the store under the drop but not the drop logic itself.
-  The cover point ``cp_restart_crossing_drop`` is hit by no top-level test.
-  It is listed in ``dv/coverage/known_missed.txt``, so the coverage report of
-  ``make test`` names it as a known miss instead of failing. On a line without
-  gaps the first beat of a block comes before the first slot of the period
-  that pairs its predecessor's rows, so no such decode is in flight when the
-  entry is cleared. A header split by a line gap delays that beat, but
-  ``rx_mode_split_header`` has no line errors, so its decodes commit no
-  flip. A run of the 43 ``rx_mode``, ``rx_case`` and ``dec_`` tests with a
-  printing checker bound to the drop showed no dropped commit at all. A
-  local case (not in the suite) with the same plan, block bit errors at
-  3e-3 and a gap of 70 cycles inside the header dropped five commits, three
-  of them with row-half flips, so a split-header case with line errors and a
-  gap of about 62 to 74 cycles at m = 320 would hit it. That case fails on
-  the next item.
-* With a header split by a gap and line errors, the HD decoder model issues
-  no slot of the old mode's last period between c(n) + D_P and E(n), while
-  the specification (HD decoder, Schedule) issues them and counts their
-  drops in ``CNT_DECODE_DROP``. A local split-header case at m = 320 with
-  block bit errors at 3e-3 reads 32 drops against 29 from the model, with
-  gaps of 55 and 400 cycles. ``rx_mode_split_header`` has no line errors and
-  is not affected.
+  At the top level only ``rx_mode_split_noisy`` reaches the drop (the cover
+  point ``cp_restart_crossing_drop``, three hits in its coverage database).
+  On a line without gaps the first beat of a block comes before the first
+  slot of the period that pairs its predecessor's rows, so no such decode is
+  in flight when the entry is cleared. The test splits the first header of
+  a new mode by a line gap of 70 cycles at m = 320, with line errors, so
+  that row flips of the last old block commit just after the first beat of
+  the new block. The drop logic is therefore checked at one timing only.
 * The block queue of ``msn_rx_latency`` loses a block if one is pushed into
   a full ring in the cycle in which the head pops. Its own assertion
   ``a_queue_room`` forbids that case, and its proof assumes it. The ring has

@@ -304,6 +304,15 @@ output.
      - the first header of a new mode is split over two line words with a
        long gap between them: the old window ends as specified and no
        output starts before the header decision (R4-2)
+   * - ``rx_mode_split_noisy``
+     - the frame plan of ``rx_mode_split_header`` with binary-symmetric
+       errors at 3e-3 in every block, none in the headers, and a gap of 70
+       cycles inside the header. The period of the last old block starts at
+       c(n) + D_P and issues until the header decision, and its dropped
+       decodes count in ``CNT_DECODE_DROP``. Row flips of the last old block
+       commit just after the first beat of the new block and reach
+       ``cp_restart_crossing_drop``. Words, ``o_rx_tuser`` and every receive
+       counter against the decoder model
    * - ``rx_mode_lost_noisy``
      - the frame plan of ``rx_mode_lost_countdown`` (t from 2 to 4 at
        m = 320 with one drain header left, then back with every drain
@@ -1166,9 +1175,8 @@ the database under its own label, and the report looks every label of
 ``dv/coverage/cover_points.txt`` up by name. A label that was not hit, is
 missing from the database or is missing from the list fails the report,
 except a label listed with its reason in ``dv/coverage/known_missed.txt``,
-which the report names as a known miss. That list holds
-``cp_restart_crossing_drop`` (known issues, Weaknesses). The HD top-level
-tests must reach:
+which the report names as a known miss. That list is empty. The HD
+top-level tests must reach:
 
 * every HD mode at a transmitted frame start and as the receive mode;
 * a transmit drain towards a larger m and one towards a smaller m, and a
