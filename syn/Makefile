@@ -61,8 +61,28 @@ BLACKBOXES_msn_hd_decoder := msn_hd_scheduler $(HD_UNITS)
 MODELS_msn_hd_decoder := $(BLACKBOXES_msn_hd_decoder)
 PORT_MODELS += msn_hd_decoder $(HD_UNITS)
 
-ALL_BOXES := $(sort $(foreach unit,$(TOP_UNITS) msn_fec_hd,$(call box_units,$(unit))))
-ALL_MODELS := $(sort $(foreach unit,$(TOP_UNITS) msn_fec_hd $(ALL_BOXES),$(MODELS_$(unit))))
+# The SD top is timed in the same way. It shares units with the HD build at other parameters, so
+# it runs with BUILD_SD=1, which builds every unit from the SD file list and parameters in a work
+# folder of its own (make synth BUILD_SD=1 UNITS=msn_fec_sd).
+SD_TOP_BOXES := msn_regs msn_perf_mon msn_tx_ingress msn_frame_builder msn_sd_encoder msn_tx_gearbox \
+  msn_rx_aligner msn_rx_deframer msn_sd_decoder msn_rx_egress msn_rx_latency msn_prbs_checker
+BLACKBOXES_msn_fec_sd := $(SD_TOP_BOXES)
+MODELS_msn_fec_sd := $(SD_TOP_BOXES)
+PORT_MODELS += msn_sd_decoder
+BUILD_SD ?= 0
+ifeq ($(BUILD_SD),1)
+WORK ?= $(PROJECT_ROOT)/build/syn_sd
+$(foreach unit,msn_fec_sd $(SD_TOP_BOXES),$(eval FILE_LIST_$(unit) := rtl/msn_fec_sd.f))
+PARAMS_msn_regs := BUILD_SD 1 ENGINES msn_sd_pkg::SD_ENGINES
+PARAMS_msn_frame_builder := RESET_MODE msn_pkg::MODE_RESET_SD
+PARAMS_msn_tx_gearbox := LINE_W msn_pkg::SD_LINE_SAMPLES
+PARAMS_msn_rx_latency := LINE_W msn_pkg::SD_LINE_SAMPLES
+$(foreach unit,msn_rx_aligner msn_rx_deframer msn_rx_egress,$(eval PARAMS_$(unit) := BUILD_SD 1))
+endif
+
+TOPS := msn_fec_hd msn_fec_sd
+ALL_BOXES := $(sort $(foreach unit,$(TOP_UNITS) $(TOPS),$(call box_units,$(unit))))
+ALL_MODELS := $(sort $(foreach unit,$(TOP_UNITS) $(TOPS) $(ALL_BOXES),$(MODELS_$(unit))))
 # SAT-based resource sharing ran for over ten minutes on the array shell without finishing,
 # so the large units and their black boxes are synthesized flat without it. The whole syndrome
 # store ran out of 8 GB in the coarse passes, so each group of index units is a black box. The
@@ -70,7 +90,7 @@ ALL_MODELS := $(sort $(foreach unit,$(TOP_UNITS) msn_fec_hd $(ALL_BOXES),$(MODEL
 # ABC maps each of them once. They keep the ABC speed script. The area script ran out of 8 GB in
 # ABC on a store group and on the window output unit.
 FLAT_ARGS := SYNTH_HIERARCHICAL=0 SYNTH_ARGS="-noabc -noshare"
-$(foreach unit,$(TOP_UNITS) msn_fec_hd msn_hd_decoder \
+$(foreach unit,$(TOP_UNITS) $(TOPS) msn_hd_decoder \
   $(filter-out msn_hd_engine msn_hd_conflict_record msn_sd_engine,$(LARGE_BOXES)), \
   $(eval FLOW_ARGS_$(unit) := $(FLAT_ARGS)))
 # ABC did not finish a whole store group in 40 minutes, so the group is cut before mapping into
