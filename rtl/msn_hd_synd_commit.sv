@@ -56,8 +56,15 @@ module msn_hd_synd_commit
   typedef logic [M_NUM-1:0][15:0] mode_table_t;
   typedef logic [NUM_S-1:0][FIELD_SIZE*GF_M-1:0] pow_tables_t;
   typedef logic [NUM_S-1:0][GF_M-1:0][GF_M-1:0] scale_t;
-  typedef scale_t [M_NUM-1:0][GROUPS-1:0] scale_table_t;
-  typedef logic [M_NUM-1:0][GROUPS-1:0] group_table_t;
+
+  // The scale tables are packed flat too, indexed by the mode select and the group. Entries of
+  // no mode stay zero.
+  localparam int SCALE_W = $bits(scale_t);
+  localparam int ENTRY_W = M_SEL_W + GROUP_W;
+  localparam int ENTRIES = 1 << ENTRY_W;
+
+  typedef logic [ENTRIES*SCALE_W-1:0] scale_table_t;
+  typedef logic [ENTRIES-1:0] group_table_t;
 
   function automatic mode_table_t m_values();
     mode_table_t values;
@@ -108,11 +115,12 @@ module msn_hd_synd_commit
   function automatic scale_table_t scale_table(bit column);
     scale_table_t table_out;
     logic [GF_M-1:0] exponent;
+    for (int k = 0; k < ENTRIES; k++) table_out[k*SCALE_W+:SCALE_W] = '0;
     for (int v = 0; v < M_NUM; v++) begin
       for (int g = 0; g < GROUPS; g++) begin
         if (column) exponent = GF_M'(M_VALUE[v]) - GF_M'(2) - GF_M'(g * E);
         else exponent = GF_M'(2 * M_VALUE[v] - 2) - GF_M'(g * E);
-        table_out[v][g] = scale_matrix(exponent);
+        table_out[(v*(1<<GROUP_W)+g)*SCALE_W+:SCALE_W] = scale_matrix(exponent);
       end
     end
     return table_out;
@@ -120,8 +128,9 @@ module msn_hd_synd_commit
 
   function automatic group_table_t last_groups();
     group_table_t last;
+    last = '0;
     for (int v = 0; v < M_NUM; v++) begin
-      for (int g = 0; g < GROUPS; g++) last[v][g] = (g + 1) * E == int'(M_VALUE[v]);
+      for (int g = 0; g < GROUPS; g++) last[v*(1<<GROUP_W)+g] = (g + 1) * E == int'(M_VALUE[v]);
     end
     return last;
   endfunction
@@ -132,9 +141,11 @@ module msn_hd_synd_commit
 
   // MODE
   logic [GROUP_W-1:0] group;
+  logic [ENTRY_W-1:0] entry;
   logic [  POS_W-1:0] m_value;
 
   assign group = GROUP_W'(i_first >> E_IDX_W);
+  assign entry = {i_m_sel, group};
 
   always_comb begin
     m_value = '0;
@@ -225,7 +236,7 @@ module msn_hd_synd_commit
         next_r       <= i_next;
         next_valid_r <= i_next_valid;
         group_r      <= group;
-        last_group_r <= LAST_GROUP[i_m_sel][group];
+        last_group_r <= LAST_GROUP[entry];
         flip_valid_r <= i_flip_valid;
       end
     end
@@ -235,8 +246,8 @@ module msn_hd_synd_commit
     if (i_valid) begin
       pos_r          <= i_pos;
       m_value_r      <= {E{m_value}};
-      row_scale_r    <= ROW_SCALE[i_m_sel][group];
-      column_scale_r <= COLUMN_SCALE[i_m_sel][group];
+      row_scale_r    <= ROW_SCALE[entry*SCALE_W+:SCALE_W];
+      column_scale_r <= COLUMN_SCALE[entry*SCALE_W+:SCALE_W];
     end
   end
 
