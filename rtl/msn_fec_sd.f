@@ -9,6 +9,7 @@ rtl/msn_tx_scrambler.sv
 rtl/msn_tx_scrambler_step.sv
 rtl/msn_tx_prbs.sv
 rtl/msn_prbs_checker.sv
+rtl/msn_beat_skid.sv
 rtl/msn_frame_row_mapper.sv
 rtl/msn_frame_beat_queue.sv
 rtl/msn_frame_beat_pipe.sv
