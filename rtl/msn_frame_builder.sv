@@ -394,7 +394,13 @@ module msn_frame_builder
   end
 
   // CREDITS
-  assign beat_taken = o_beat_valid && i_beat_ready;
+  logic                  queue_valid;
+  logic                  queue_ready;
+  logic     [BEAT_W-1:0] queue_data;
+  tx_beat_t              queue_beat;
+
+  // Credits count the beats up to the queue output, because the output slice has its own entries.
+  assign beat_taken = queue_valid && queue_ready;
   assign inflight_nxt = inflight_r + CREDIT_W'(issue_header || issue_block) - CREDIT_W'(beat_taken);
 
   // CONTROL REGISTERS
@@ -467,10 +473,25 @@ module msn_frame_builder
       .i_window    (window_r),
       .i_offset    (offset_r),
       .i_scr_state (scr_r),
-      .o_beat_valid(o_beat_valid),
-      .i_beat_ready(i_beat_ready),
-      .o_beat_data (o_beat_data),
-      .o_beat      (o_beat)
+      .o_beat_valid(queue_valid),
+      .i_beat_ready(queue_ready),
+      .o_beat_data (queue_data),
+      .o_beat      (queue_beat)
+  );
+
+  // OUTPUT SLICE
+  msn_beat_skid #(
+      .WIDTH($bits(tx_beat_t) + BEAT_W)
+  ) u_out_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_srst (i_srst),
+      .i_valid(queue_valid),
+      .o_ready(queue_ready),
+      .i_data ({queue_beat, queue_data}),
+      .o_valid(o_beat_valid),
+      .i_ready(i_beat_ready),
+      .o_data ({o_beat, o_beat_data})
   );
 
   // PRBS SOURCE
