@@ -448,12 +448,16 @@ them at 0. The coded beats are formed as follows:
   rows 232 to 238, and beats 30 and 31 carry rows 240 to 255.
 * Header beats and the sideband of every beat pass unchanged.
 
-Each beat taken leaves as one coded beat, in order, four cycles later when the
-output is not stalled. The encoder never stops its input on its own,
+Each beat taken leaves as one coded beat, in order, five cycles later when the
+output is not stalled. The frame builder and the encoder each send their beats
+through a two-entry register slice, so no ready passes combinationally from
+one transmit unit into the next. The encoder never stops its input on its own,
 because the column parity rows travel in beats that the builder sends anyway.
-``o_beat_ready`` is low only while the output holds a beat that the gearbox
-does not take, and then the whole pipeline waits. With ``i_coded_ready`` high
-the encoder takes a beat in every cycle.
+``o_beat_ready`` is low only while both entries of its slice are full, and
+then the whole pipeline waits. It falls in the cycle after a beat enters the
+slice behind one that the gearbox does not take, and rises in the cycle after
+the gearbox takes one. With ``i_coded_ready`` high the encoder takes a beat in
+every cycle.
 
 While ``i_rst_n`` is low or ``i_srst`` is high, ``o_beat_ready`` is low, and
 ``o_coded_valid`` is low from the next cycle. The beats inside are dropped, so

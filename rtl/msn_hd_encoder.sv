@@ -20,7 +20,9 @@ module msn_hd_encoder
 
   // PIPELINE CONTROL
   // Every stage moves together, so a beat never overtakes a bubble and the header between two
-  // blocks always separates the last beat of one block from the first beat of the next.
+  // blocks always separates the last beat of one block from the first beat of the next. The stall
+  // enable is the ready register of the output slice, because it reaches every flop of the
+  // encoder. A bubble in stage 4 therefore waits too, which the two slice entries cover.
   logic reset_now;
   logic advance;
   logic s1_valid_r;
@@ -29,7 +31,6 @@ module msn_hd_encoder
   logic s4_valid_r;
 
   assign reset_now    = !i_rst_n || i_srst;
-  assign advance      = !s4_valid_r || i_coded_ready;
   assign o_beat_ready = advance && !reset_now;
 
   always_ff @(posedge i_clk) begin
@@ -82,7 +83,7 @@ module msn_hd_encoder
   logic     [LANES-1:0][  M_MAX-1:0] s4_rows_r;
   logic     [LANES-1:0][PAR_MAX-1:0] prev_part;
 
-  assign s4_fire = s4_valid_r && i_coded_ready;
+  assign s4_fire = s4_valid_r && advance;
 
   msn_hd_enc_residue u_residue (
       .i_clk     (i_clk),
@@ -172,9 +173,20 @@ module msn_hd_encoder
     end
   end
 
-  assign o_coded_valid = s4_valid_r;
-  assign o_coded_data  = s4_data_r;
-  assign o_coded_beat  = s4_beat_r;
+  // OUTPUT SLICE
+  msn_beat_skid #(
+      .WIDTH($bits(tx_beat_t) + BEAT_W)
+  ) u_out_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_srst (i_srst),
+      .i_valid(s4_valid_r),
+      .o_ready(advance),
+      .i_data ({s4_beat_r, s4_data_r}),
+      .o_valid(o_coded_valid),
+      .i_ready(i_coded_ready),
+      .o_data ({o_coded_beat, o_coded_data})
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
