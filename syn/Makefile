@@ -102,6 +102,9 @@ SYNTH_FILES_msn_hd_synd_group := $(PROJECT_ROOT)/syn/synth_partition.tcl partiti
 FLOW_ARGS_msn_hd_synd_group += SYNTH_PARTITION="*.synd_nxt 41"
 SYNTH_FILES_msn_hd_synd_commit := $(SYNTH_FILES_msn_hd_synd_group)
 FLOW_ARGS_msn_hd_synd_commit += SYNTH_PARTITION="o_own_synd 41 o_*_hits 512"
+# Yosys reads the commit unit's scale tables (64 entries of 400 bits) as ROMs, which it maps to
+# logic, so the unit takes a higher memory limit.
+FLOW_ARGS_msn_hd_synd_commit += SYNTH_MEMORY_MAX_BITS=32768
 # The store shell is cut on the word-level netlist into the read select of each engine and the
 # check terms of each eight index units, and each batch of slices is mapped by a Yosys run of
 # its own.
