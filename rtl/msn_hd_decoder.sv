@@ -49,10 +49,39 @@ module msn_hd_decoder
   localparam int POS_W = ROW_W + 1;
   localparam int M_SEL_W = $clog2(NUM_M);
 
-  // The stores hold no state that survives a receive soft reset.
-  logic store_rst_n;
+  // RECEIVE RESET
+  // The engine array, the syndrome store and the window take the receive reset from flops of
+  // their own beside them, one cycle late, so the soft reset flop of the register block drives a
+  // few flops instead of some 600,000. Their outputs are masked in that cycle, and nothing is sent
+  // to them in the first cycle after a release (a_late_units_idle). The scheduler keeps the
+  // immediate reset because its configuration and loss-of-frame outputs follow it in the same cycle.
+  logic rx_reset;
+  logic engine_flush_r;
+  logic store_rst_n_r;
+  logic window_rst_n_r;
+  logic late_reset_r;  // masks the outputs of the three units
 
-  assign store_rst_n = i_rst_n && !i_srst;
+  assign rx_reset = !i_rst_n || i_srst;
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    engine_flush_r <= rx_reset;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    store_rst_n_r <= !rx_reset;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    window_rst_n_r <= !rx_reset;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    late_reset_r <= rx_reset;
+  end
 
   // SCHEDULER
   logic                  ingest_valid;
@@ -78,6 +107,7 @@ module msn_hd_decoder
   pair_id_t              check_pair;
   logic      [T_MAX-1:0] check_synd_en;
   logic                  check_done;
+  logic                  check_answer;
   logic                  check_nonzero;
   logic                  out_start;
   win_slot_t             out_slot;
@@ -129,7 +159,7 @@ module msn_hd_decoder
       .o_check_valid       (check_valid),
       .o_check_pair        (check_pair),
       .o_check_synd_en     (check_synd_en),
-      .i_check_valid       (check_done),
+      .i_check_valid       (check_answer),
       .i_check_nonzero     (check_nonzero),
       .o_out_start         (out_start),
       .o_out_slot          (out_slot),
@@ -167,7 +197,7 @@ module msn_hd_decoder
       .SLOTS(PAIR_ENTRIES)
   ) u_store (
       .i_clk               (i_clk),
-      .i_rst_n             (store_rst_n),
+      .i_rst_n             (store_rst_n_r),
       .i_ingest_valid      (ingest_valid),
       .i_ingest_slot       (ingest_entry),
       .i_ingest_next_slot  (ingest_next_entry),
@@ -199,9 +229,11 @@ module msn_hd_decoder
       .o_check_nonzero     (check_nonzero)
   );
 
+  assign check_answer = check_done && !late_reset_r;
+
   // ENGINE ARRAY
-  // The flush is the register block's RX soft reset flop and must reach the array through ports
-  // only, because the array meets timing with a 30% input budget on it.
+  logic [CNT_ADD_W-1:0] decode_drop;
+
   msn_hd_engine_array #(
       .E    (E),
       .PAIRS(PAIR_ENTRIES),
@@ -209,7 +241,7 @@ module msn_hd_decoder
   ) u_engines (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_flush             (i_srst),
+      .i_flush             (engine_flush_r),
       .i_issue_valid       (issue_valid),
       .i_issue_pair        (issue_pair),
       .i_issue_prev        (issue_prev),
@@ -238,8 +270,10 @@ module msn_hd_decoder
       .o_commit_flip_valid (commit_flip_valid),
       .o_commit_pos        (commit_pos),
       .o_commit_element    (commit_element),
-      .o_drop_count        (o_decode_drop)
+      .o_drop_count        (decode_drop)
   );
+
+  assign o_decode_drop = late_reset_r ? '0 : decode_drop;
 
   // CHAIN RESTART
   // A block that does not link clears the entry in which its predecessor's columns were being
@@ -256,7 +290,7 @@ module msn_hd_decoder
   assign restart = ingest_valid && ingest_first && ingest_clear;
 
   always_ff @(posedge i_clk) begin
-    if (!store_rst_n) begin
+    if (rx_reset) begin
       restart_wait_r <= '0;
     end else if (restart) begin
       restart_wait_r <= RESTART_W'(RESTART_SPAN);
@@ -281,6 +315,7 @@ module msn_hd_decoder
   // after a loss still continues the deframer's chain.
   rx_beat_t                 ingest_beat;
   logic                     out_busy;
+  logic                     out_valid;
   logic                     corr_valid;
   // Counts are added per beat, so the block boundary of the counts is not needed.
   // verilator lint_off UNUSEDSIGNAL
@@ -300,7 +335,7 @@ module msn_hd_decoder
       .SLOTS(WIN_SLOTS)
   ) u_window (
       .i_clk              (i_clk),
-      .i_rst_n            (store_rst_n),
+      .i_rst_n            (window_rst_n_r),
       .i_ingest_valid     (ingest_valid),
       .i_ingest_beat      (ingest_beat),
       .i_ingest_data      (i_beat_data),
@@ -318,7 +353,7 @@ module msn_hd_decoder
       .i_discard          (discard),
       .i_discard_slot     (discard_slot),
       .o_out_busy         (out_busy),
-      .o_out_valid        (o_beat_valid),
+      .o_out_valid        (out_valid),
       .o_out_beat         (o_beat),
       .o_out_data         (o_beat_data),
       .o_corr_valid       (corr_valid),
@@ -327,34 +362,47 @@ module msn_hd_decoder
       .o_corr_zeros       (corr_zeros)
   );
 
+  assign o_beat_valid = out_valid && !late_reset_r;
+
   // COUNTER EVENTS
-  assign o_corr_ones = corr_valid ? corr_ones : '0;
-  assign o_corr_zeros = corr_valid ? corr_zeros : '0;
+  assign o_corr_ones = corr_valid && !late_reset_r ? corr_ones : '0;
+  assign o_corr_zeros = corr_valid && !late_reset_r ? corr_zeros : '0;
   assign o_uncorrectable = o_beat_valid && o_beat.last && o_beat.uncorrectable;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   win_slot_t out_active_slot_r;
+  logic      late_reset_past_r;
 
   always_ff @(posedge i_clk) begin
     if (out_start) out_active_slot_r <= out_slot;
+    late_reset_past_r <= late_reset_r;
   end
 
+  // The store loses the reads of the two cycles before its own reset, a cycle after the receive
+  // reset.
   a_read_with_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) synd_valid == $past(
+  assert property (@(posedge i_clk) disable iff (rx_reset || late_reset_r || late_reset_past_r)
+                   synd_valid == $past(
       issue_valid, 2
   ))
   else $error("store read out of step with the issue");
 
   a_commit_slots_differ :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (rx_reset)
                    commit_valid |-> commit_slot != commit_prev_slot)
   else $error("commit with the same slot for the pair and its predecessor");
 
   a_discard_idle_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+  assert property (@(posedge i_clk) disable iff (rx_reset || late_reset_r)
                    discard |-> !commit_valid && !(out_busy && discard_slot == out_active_slot_r))
   else $error("discard of slot %0d while it is in use", discard_slot);
+
+  a_late_units_idle :
+  assert property (@(posedge i_clk) disable iff (rx_reset)
+                   late_reset_r |-> !ingest_valid && !issue_valid && !check_valid && !out_start
+                                    && !discard)
+  else $error("request to a unit that is still in reset");
 `endif
 
 endmodule
