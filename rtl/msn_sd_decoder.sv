@@ -37,6 +37,9 @@ module msn_sd_decoder
   localparam int LAST_HALF = SD_HALF_ITERATIONS - 1;
   localparam int WRITE_STAGE = SD_READ_LATENCY + SD_ENG_LATENCY;
 
+  // The buffers, the output and the issue pipeline take the receive reset at once. A beat in the
+  // first cycle after a release must be written, and the output must fall silent in the cycle after
+  // the reset. Only the engines take it a cycle late (ENGINES).
   logic store_rst_n;
 
   assign store_rst_n = i_rst_n && !i_srst;
@@ -142,13 +145,22 @@ module msn_sd_decoder
   );
 
   // ENGINES
+  // Each engine takes the receive reset from a flop of its own, a cycle late. The engines see no
+  // valid input in that cycle, and their valid outputs only feed the assertions, so the delay is not
+  // seen.
   sd_band_bits_t                  decision;
   logic          [SD_ENGINES-1:0] engine_valid;
+  logic          [SD_ENGINES-1:0] engine_rst_n_r;
 
   for (genvar e = 0; e < SD_ENGINES; e++) begin : g_engine
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      engine_rst_n_r[e] <= store_rst_n;
+    end
+
     msn_sd_engine u_engine (
         .i_clk     (i_clk),
-        .i_rst_n   (store_rst_n),
+        .i_rst_n   (engine_rst_n_r[e]),
         .i_valid   (engine_in.valid && engine_in.decode),
         .i_half    (engine_in.half),
         .i_samples (samples[e]),
@@ -194,9 +206,14 @@ module msn_sd_decoder
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_engines_in_step :
-  assert property (@(posedge i_clk) disable iff (!store_rst_n)
+  assert property (@(posedge i_clk) disable iff (!store_rst_n || engine_rst_n_r != '1)
                    engine_valid == {SD_ENGINES{engine_out.valid && engine_out.decode}})
   else $error("engine output out of step with the issue pipeline");
+
+  a_engines_idle_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   engine_rst_n_r != '1 |-> !(engine_in.valid && engine_in.decode))
+  else $error("engine input while the engines are in reset");
 
   // A buffer can be filled while the old block reads it for the last time, behind the reads. The
   // band of the registered issue is read at the end of this cycle and the beat written at the end
