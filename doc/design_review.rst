@@ -412,6 +412,9 @@ plan says which targets run outside CI.
      - None yet. The tops must be timed from the unit netlists and their
        timing models, and every path that misses registered or pipelined,
        with the reset cycle counts of the specification updated where a
-       stage is added.
+       stage is added. The receive reset now reaches the HD engine array,
+       syndrome store and window and each SD engine from a flop of its own
+       in the decoder, so the register block drives only these flops and
+       the smaller units, and each large fan-out has a full cycle.
      - Not covered. ``make synth`` times each unit alone (known issues,
        Synthesis and layout).
