@@ -52,14 +52,16 @@ module msn_hd_decoder
   // RECEIVE RESET
   // The engine array, the syndrome store and the window take the receive reset from flops of
   // their own beside them, one cycle late, so the soft reset flop of the register block drives a
-  // few flops instead of some 600,000. Their outputs are masked in that cycle, and nothing is sent
+  // few flops instead of about 620,000. Their outputs are masked in that cycle, and nothing is sent
   // to them in the first cycle after a release (a_late_units_idle). The scheduler keeps the
   // immediate reset because its configuration and loss-of-frame outputs follow it in the same cycle.
   logic rx_reset;
   logic engine_flush_r;
-  logic store_rst_n_r;
-  logic window_rst_n_r;
+  logic store_reset_r;
+  logic window_reset_r;
   logic late_reset_r;  // masks the outputs of the three units
+  logic store_rst_n;
+  logic window_rst_n;
 
   assign rx_reset = !i_rst_n || i_srst;
 
@@ -70,18 +72,23 @@ module msn_hd_decoder
 
   (* keep *)
   always_ff @(posedge i_clk) begin
-    store_rst_n_r <= !rx_reset;
+    store_reset_r <= rx_reset;
   end
 
   (* keep *)
   always_ff @(posedge i_clk) begin
-    window_rst_n_r <= !rx_reset;
+    window_reset_r <= rx_reset;
   end
 
   (* keep *)
   always_ff @(posedge i_clk) begin
     late_reset_r <= rx_reset;
   end
+
+  // The block reset also reaches the stores directly, as it reaches the engine array, because the
+  // flops above hold no value in the first cycle of a power-on reset.
+  assign store_rst_n  = i_rst_n && !store_reset_r;
+  assign window_rst_n = i_rst_n && !window_reset_r;
 
   // SCHEDULER
   logic                  ingest_valid;
@@ -197,7 +204,7 @@ module msn_hd_decoder
       .SLOTS(PAIR_ENTRIES)
   ) u_store (
       .i_clk               (i_clk),
-      .i_rst_n             (store_rst_n_r),
+      .i_rst_n             (store_rst_n),
       .i_ingest_valid      (ingest_valid),
       .i_ingest_slot       (ingest_entry),
       .i_ingest_next_slot  (ingest_next_entry),
@@ -335,7 +342,7 @@ module msn_hd_decoder
       .SLOTS(WIN_SLOTS)
   ) u_window (
       .i_clk              (i_clk),
-      .i_rst_n            (window_rst_n_r),
+      .i_rst_n            (window_rst_n),
       .i_ingest_valid     (ingest_valid),
       .i_ingest_beat      (ingest_beat),
       .i_ingest_data      (i_beat_data),

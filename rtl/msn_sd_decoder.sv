@@ -147,20 +147,24 @@ module msn_sd_decoder
   // ENGINES
   // Each engine takes the receive reset from a flop of its own, a cycle late. The engines see no
   // valid input in that cycle, and their valid outputs only feed the assertions, so the delay is not
-  // seen.
+  // seen. The block reset also reaches them directly, because the flops hold no value in the first
+  // cycle of a power-on reset.
   sd_band_bits_t                  decision;
   logic          [SD_ENGINES-1:0] engine_valid;
-  logic          [SD_ENGINES-1:0] engine_rst_n_r;
+  logic          [SD_ENGINES-1:0] engine_reset_r;
+  logic          [SD_ENGINES-1:0] engine_rst_n;
 
   for (genvar e = 0; e < SD_ENGINES; e++) begin : g_engine
     (* keep *)
     always_ff @(posedge i_clk) begin
-      engine_rst_n_r[e] <= store_rst_n;
+      engine_reset_r[e] <= !store_rst_n;
     end
+
+    assign engine_rst_n[e] = i_rst_n && !engine_reset_r[e];
 
     msn_sd_engine u_engine (
         .i_clk     (i_clk),
-        .i_rst_n   (engine_rst_n_r[e]),
+        .i_rst_n   (engine_rst_n[e]),
         .i_valid   (engine_in.valid && engine_in.decode),
         .i_half    (engine_in.half),
         .i_samples (samples[e]),
@@ -206,13 +210,13 @@ module msn_sd_decoder
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_engines_in_step :
-  assert property (@(posedge i_clk) disable iff (!store_rst_n || engine_rst_n_r != '1)
+  assert property (@(posedge i_clk) disable iff (!store_rst_n || engine_reset_r != '0)
                    engine_valid == {SD_ENGINES{engine_out.valid && engine_out.decode}})
   else $error("engine output out of step with the issue pipeline");
 
   a_engines_idle_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   engine_rst_n_r != '1 |-> !(engine_in.valid && engine_in.decode))
+                   engine_reset_r != '0 |-> !(engine_in.valid && engine_in.decode))
   else $error("engine input while the engines are in reset");
 
   // A buffer can be filled while the old block reads it for the last time, behind the reads. The

@@ -12,7 +12,7 @@ bind msn_hd_decoder msn_tb_synd_invariant #(
     .BEAT_W   (msn_pkg::BEAT_W)
 ) u_synd_invariant (
     .i_clk              (i_clk),
-    .i_rst_n            (store_rst_n_r),
+    .i_rst_n            (store_rst_n),
     .i_ingest_valid     (ingest_valid),
     .i_ingest_slot      (ingest_slot),
     .i_ingest_entry     (ingest_entry),
