@@ -191,7 +191,7 @@ starts a new chain: the first frame has multiframe index 0 and the chain-start
 flag. ``o_tx_tready`` can be high in the first cycle after the release, and
 the word taken then is carried like any other. After ``CTRL.RX_SRST`` is
 released, the receiver hunts from the next valid line word. The HD engine
-array, syndrome store and window follow the receive reset one cycle late from
+array, syndrome store and window follow ``CTRL.RX_SRST`` one cycle late from
 registers of their own, which is not seen at the ports, because their outputs
 are masked in that cycle and the aligner sends no block in the first cycle
 after a release.
