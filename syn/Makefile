@@ -182,18 +182,6 @@ pnr_flow = cd $(WORK)/$(1) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 PNR_ARGS_msn_hd_window_bank := CORE_UTILIZATION=20
 PNR_ARGS_msn_hd_window_band_row := CORE_UTILIZATION=30
 
-# Hold
-# The band row and the select stage were laid out with a minimum input delay of 20 ps, before
-# the SDC added the clock latency of the launching register, and are not yet laid out again.
-# Every o_band register of the band row loads an input port through one mux, and with the
-# 20 ps minimum input delay and the clock tree latency all 1,024 of them miss hold by up to
-# 72 ps after clock tree synthesis. Hold repair stopped at its buffer limit (4,584 buffers,
-# still 47 ps short) and failed the step, so the band row is routed without timing repair and
-# its hold slack is reported as routed.
-PNR_ARGS_msn_hd_window_band_row += SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1
-# The first sort level of the select stage loads its 1,024 magnitude inputs in the same way
-# (1,536 endpoints, 200 ps short), and hold repair stopped at 6,780 buffers.
-PNR_ARGS_msn_sd_eng_select := SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1
 
 pnr: $(addprefix pnr-,$(BLOCKS))
 	cat $(foreach unit,$(BLOCKS),$(WORK)/$(unit)/pnr.rpt) > $(WORK)/pnr_summary.txt
