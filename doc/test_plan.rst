@@ -632,7 +632,9 @@ exceptions).
    * - ``sd_tx_commit_frame``
      - 12 commits of ``TX_OH_USER`` under traffic, each between two snapshots
        of ``CNT_TX_FRAMES``: frame N (the count) carries the new value and
-       frame N - 1 the old one. Two commits before one boundary apply the
+       frame N - 1 the old one. Each commit waits until frame N of the one
+       before it is counted, because a commit that lands on the frame inside
+       the bracket would otherwise let the next commit reach frame N. Two commits before one boundary apply the
        shadow once, a shadow write after the commit reaches the frame, and an
        HD mode written while the commit is pending is rejected at the
        boundary. ``TX_SRST`` written right after a commit applies it at once,

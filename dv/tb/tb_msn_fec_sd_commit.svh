@@ -116,6 +116,13 @@ task automatic test_tx_commit_frame();
     read_counter(CNT_TX_FRAMES, frames_after);
     tx_wait_applied($sformatf("commit %0d", round));
     reg_expect(REG_TX_COMMIT, 32'h0);
+
+    // A commit that lands on the frame inside the bracket must not let the next commit reach
+    // frame N, so the next round starts once frame N is counted.
+    do begin
+      snapshot();
+      read_counter(CNT_TX_FRAMES, frames);
+    end while (frames <= frames_after);
     if (frames_before != frames_after) bracketed++;
     old_frame.push_back(int'(frames_before) - 1);
     old_value.push_back(old_user);
