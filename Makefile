@@ -295,11 +295,12 @@ clean:
 # FORMAL
 # Each harness runs first as concurrent assertions under random traffic at the shipped sizes, then
 # SymbiYosys proves its properties at the sizes in its .sby file: the syndrome store by k-induction
-# per component index (about 5 minutes), and the beat queue, the egress FIFO, the transmit ingress
-# and the block queue of the receive latency by k-induction. A missing tool, a failed simulation or
-# any task that does not pass fails the target. The proofs take two solver processes at a time.
+# per component index (about 5 minutes), and the beat queue, the egress FIFO, the transmit ingress,
+# the block queue of the receive latency and the two-entry beat slice by k-induction. A missing tool,
+# a failed simulation or any task that does not pass fails the target. The proofs take two solver
+# processes at a time.
 FORMAL_TOOLS := verilator sby yosys yosys-smtbmc yices-smt2 bitwuzla
-FORMAL_UNITS := synd_store beat_queue egress_fifo tx_ingress rx_latency
+FORMAL_UNITS := synd_store beat_queue egress_fifo tx_ingress rx_latency beat_skid
 
 FORMAL_RTL_synd_store := $(addprefix rtl/,msn_pkg.sv msn_hd_synd_pkg.sv msn_hd_synd_group.sv \
   msn_hd_synd_array.sv msn_hd_synd_ingest.sv msn_hd_synd_commit.sv msn_hd_syndrome_store.sv)
@@ -307,6 +308,7 @@ FORMAL_RTL_beat_queue := rtl/msn_pkg.sv rtl/msn_frame_beat_queue.sv
 FORMAL_RTL_egress_fifo := rtl/msn_pkg.sv rtl/ram/msn_ram_1r1w.sv rtl/msn_rx_egress_fifo.sv
 FORMAL_RTL_tx_ingress := rtl/msn_pkg.sv rtl/ram/msn_ram_1r1w.sv rtl/msn_tx_ingress.sv
 FORMAL_RTL_rx_latency := rtl/msn_pkg.sv rtl/msn_rx_latency.sv
+FORMAL_RTL_beat_skid := rtl/msn_pkg.sv rtl/msn_beat_skid.sv
 
 .PHONY: formal-tools
 

@@ -52,9 +52,10 @@ Proofs
   recomputation.
 * The transmit ingress, the egress FIFO and the beat queue are proved to keep
   order and to lose or duplicate nothing, the ingress with 8-bit client words
-  and the egress FIFO with 8 entries, and the block queue of
-  ``msn_rx_latency`` with 6-bit stamps and 5-bit word ordinals. Their full
-  width and shipped depth are checked in simulation only.
+  and the egress FIFO with 8 entries, the block queue of
+  ``msn_rx_latency`` with 6-bit stamps and 5-bit word ordinals, and the beat
+  slice with 4-bit beats. Their full width and shipped depth are checked in
+  simulation only.
 
 Synthesis and layout
 --------------------

@@ -1060,6 +1060,91 @@ The proof does not cover the stamp of a block on the line
 (``o_block_stamp``), which the top-level decoder runs check through
 ``LATENCY``.
 
+Beat slice
+~~~~~~~~~~
+
+``msn_beat_skid`` is the two-entry register slice at the beat outputs of the
+frame builder and both encoders. The harness ``dv/formal/msn_fv_beat_skid.sv``
+follows two tagged beats and counts the beats held, as the queue harnesses
+do. Each tag also keeps the number of cycles with the sink ready that it may
+still wait. Every input is free, so the proof also holds for a sender that
+withdraws a beat. The Verilator run holds a stalled beat, because the slice
+asserts that its sender does. A reset or a synchronous reset may come in any
+cycle. In reset the slice keeps ``o_ready`` high, since every sender is
+flushed by the same reset, and whatever is offered then is dropped. The proof
+runs at 4-bit beats. The slice only moves data, so the width leaves its
+control unchanged, and the Verilator run uses the shipped
+``$bits(tx_beat_t)`` + ``BEAT_W`` bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Property
+     - Proof
+     - Run time
+     - Result
+   * - A and B leave at their places with their data, B never before A, and
+       a beat is offered exactly while one is held
+     - k-induction, depth 3, smtbmc with yices
+     - under 1 s
+     - pass
+   * - A beat taken with k beats ahead of it leaves by the (k + 1)th later
+       cycle in which the sink is ready, and a beat not taken stays on the
+       output unchanged
+     - in the same task
+     -
+     - pass
+   * - ``o_ready`` is high exactly while fewer than two beats are held, and
+       after a reset cycle the slice is empty with ``o_ready`` high
+     - in the same task
+     -
+     - pass
+   * - No input port reaches ``o_ready`` without passing a flip-flop
+     - Yosys input cone in the ``.sby`` script, in every task
+     -
+     - pass
+   * - A leaving a full slice with a beat offered, and B leaving after a
+       stall while a new beat is taken
+     - cover, depth 12
+     - in the same run
+     - reached (steps 3 and 4)
+   * - The same properties as concurrent assertions, with a beat taken into
+       an idle slice offered in the next cycle, and ``o_ready`` falling only
+       after a beat is taken behind a stalled one and rising only after a
+       beat leaves or a reset
+     - Verilator, 20,000 cycles of random traffic
+     - 10 s with the build
+     - pass
+
+Three faults planted by ``dv/formal/plant_faults.py`` were each caught by the
+proof, by the bounded run and by the Verilator run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Planted fault
+     - Proof and bounded run
+     - Verilator
+   * - The skid entry takes every offered beat, so a beat held there is
+       overwritten
+     - induction fails at ``b_stored``, bounded run fails ``a_in_order`` at
+       step 5
+     - ``stored_a``
+   * - The beat in the skid entry is dropped when the output frees with no
+       beat offered
+     - induction fails at ``head_present``, bounded run fails at step 4
+     - ``a_no_loss_no_duplication`` of the slice
+   * - The synchronous reset leaves the held beats in the slice
+     - base case and bounded run fail ``head_present`` and ``reset_empty`` at
+       step 2
+     - ``reset_a``
+
+We also ORed ``i_ready`` into ``o_ready`` by hand. The cone check then stops
+every task, and without the check the induction fails at
+``ready_from_state``.
+
 Mutants
 -------
 

@@ -46,6 +46,18 @@ FAULTS = [
      "if (push) queue_r[tail_r] <= '{first_word: announced_r, stamp: parsed_stamp_r};",
      "if (push) queue_r[tail_r] <= '{first_word: announced_r, stamp: decoded_stamp_r};",
      "a block is queued with the stamp of the block behind it"),
+    ("beat_skid", "rtl/msn_beat_skid.sv",
+     "if (ready_r) skid_data_r <= i_data;",
+     "skid_data_r <= i_data;",
+     "the skid entry takes every offered beat, so a beat held there is overwritten"),
+    ("beat_skid", "rtl/msn_beat_skid.sv",
+     "else if (out_load) out_valid_r <= !ready_r || i_valid;",
+     "else if (out_load) out_valid_r <= i_valid;",
+     "the beat in the skid entry is dropped when the output frees with no beat offered"),
+    ("beat_skid", "rtl/msn_beat_skid.sv",
+     "assign flush    = !i_rst_n || i_srst;",
+     "assign flush    = !i_rst_n;",
+     "the synchronous reset leaves the held beats in the slice"),
 ]
 
 SIM_RTL = {
@@ -53,6 +65,7 @@ SIM_RTL = {
     "egress_fifo": ["rtl/msn_pkg.sv", "rtl/ram/msn_ram_1r1w.sv", "rtl/msn_rx_egress_fifo.sv"],
     "tx_ingress": ["rtl/msn_pkg.sv", "rtl/ram/msn_ram_1r1w.sv", "rtl/msn_tx_ingress.sv"],
     "rx_latency": ["rtl/msn_pkg.sv", "rtl/msn_rx_latency.sv"],
+    "beat_skid": ["rtl/msn_pkg.sv", "rtl/msn_beat_skid.sv"],
 }
 
 

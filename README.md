@@ -120,7 +120,7 @@ eqy with yices and Bitwuzla, and Python 3.11 with NumPy, galois and pytest.
 | `make conflict-rules` | both conflict rules of the HD decoder model on the same frames (outside CI) |
 | `make coverage` | the coverage report alone, over the databases of the last `make test` |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` against their tests, and the proofs of the equivalent rows |
-| `make formal` | SymbiYosys proofs of the syndrome store, the transmit ingress, the egress FIFO, the beat queue and the latency block queue at small sizes, and the same properties as assertions in Verilator |
+| `make formal` | SymbiYosys proofs of the syndrome store, the transmit ingress, the egress FIFO, the beat queue, the latency block queue and the beat slice at small sizes, and the same properties as assertions in Verilator |
 | `make synth` | ASAP7 synthesis and timing of each unit (outside CI), with large units by name in `UNITS` |
 | `make pnr` | ASAP7 layout of the blocks in `BLOCKS` of `syn/Makefile` (outside CI), one with `make pnr BLOCKS=<block>` |
 
