@@ -747,7 +747,7 @@ runs it in its last step, beside the mutants. A missing tool, a failed
 simulation, a failed or undecided induction, or a cover point not reached
 fails the target. The proofs take two solver processes at a time.
 
-``make formal`` takes about ten minutes on two cores.
+``make formal`` takes about 11 minutes on two cores.
 
 Syndrome store
 ~~~~~~~~~~~~~~
@@ -1107,14 +1107,14 @@ control unchanged, and the Verilator run uses the shipped
    * - A leaving a full slice with a beat offered, and B leaving after a
        stall while a new beat is taken
      - cover, depth 12
-     - in the same run
+     - under 1 s
      - reached (steps 3 and 4)
-   * - The same properties as concurrent assertions, with a beat taken into
-       an idle slice offered in the next cycle, and ``o_ready`` falling only
-       after a beat is taken behind a stalled one and rising only after a
-       beat leaves or a reset
+   * - The same properties as concurrent assertions, with a beat taken with
+       nothing ahead of it offered in the next cycle, and ``o_ready``
+       falling only after a beat is taken behind a stalled one and rising
+       only after a beat leaves or a reset
      - Verilator, 20,000 cycles of random traffic
-     - 10 s with the build
+     - about 10 s with the build
      - pass
 
 Three faults planted by ``dv/formal/plant_faults.py`` were each caught by the
