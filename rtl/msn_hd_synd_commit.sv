@@ -199,7 +199,9 @@ module msn_hd_synd_commit
 
   // INPUT STAGE
   // The mode value is registered once per engine, because it feeds the half and index of every
-  // flip in the next stage and one copy would drive thousands of pins.
+  // flip in the next stage and one copy would drive thousands of pins. Each copy is a process of
+  // its own with the keep attribute, because Yosys merges equal flops and a keep on the wire alone
+  // does not stop it.
   logic                                            valid_r;
   logic [SLOT_IDX_W-1:0]                           pair_r;
   logic [SLOT_IDX_W-1:0]                           prev_r;
@@ -210,7 +212,6 @@ module msn_hd_synd_commit
   logic                                            last_group_r;
   logic [         E-1:0][    T_MAX-1:0]            flip_valid_r;
   logic [         E-1:0][    T_MAX-1:0][POS_W-1:0] pos_r;
-  (* keep *)
   logic [         E-1:0][    POS_W-1:0]            m_value_r;
   logic [         E-1:0][SYND_BITS-1:0]            own_synd_r;
   scale_t                                          row_scale_r;
@@ -245,9 +246,15 @@ module msn_hd_synd_commit
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       pos_r          <= i_pos;
-      m_value_r      <= {E{m_value}};
       row_scale_r    <= ROW_SCALE[entry*SCALE_W+:SCALE_W];
       column_scale_r <= COLUMN_SCALE[entry*SCALE_W+:SCALE_W];
+    end
+  end
+
+  for (genvar e = 0; e < E; e++) begin : g_mode_copy
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (i_valid) m_value_r[e] <= m_value;
     end
   end
 
