@@ -473,9 +473,13 @@ at E = 64:
        400 Gb/s over 24 back-to-back frames with data, no FIFO overflow on
        either side, no line stall, the fixed latency of every frame against
        ``LATENCY`` and (W + 1) T + 256, and the output against the model at
-       1e-4 (t = 2), 3e-4 (t = 3) or 5e-4 (t = 4). At E = 32 with W = 7,
-       m = 512 at 1e-3 (t = 3) and 2e-3 (t = 4) already gave uncorrectable
-       blocks soon after lock, in the design and in the model alike
+       1e-4 (t = 2), 3e-4 (t = 3) or 5e-4 (t = 4). The model is the only
+       check of the words and of ``o_rx_tuser``, and a frame's first word is
+       found by its place in the output, because a block can leave marked
+       uncorrectable soon after lock. At 64 engines ``rx_rate_512_3``
+       (seed 89) gives two such blocks, in the design and in the model alike,
+       and at E = 32 with W = 7 m = 512 at 1e-3 (t = 3) and 2e-3 (t = 4) did
+       the same
    * - ``rx_rate_w8_<m>_<t>``
      - the checks of ``rx_rate_<m>_<t>`` at W = 8 in the 12 modes with m from
        320 to 512, where W = 8 is the largest W that two passes allow.

@@ -25,12 +25,17 @@ module msn_tb_client_sink
   longint user_words = 0;
   longint skipped = 0;  // expected words lost on the line
   longint arrival[longint];  // edge of each receive word, by its low bits
+  longint arrival_order[$];  // edge of each receive word, in the order received
   longint cycle = 0;
   int dump_fd = 0;
 
   // CONTROL
   function automatic longint arrival_edge(longint index);
     return arrival.exists(index) ? arrival[index] : -1;
+  endfunction
+
+  function automatic longint order_edge(longint ordinal);
+    return (ordinal < arrival_order.size()) ? arrival_order[ordinal] : -1;
   endfunction
 
   task automatic open_dump(string path);
@@ -80,6 +85,7 @@ module msn_tb_client_sink
     if (i_rx_tvalid && i_rst_n) begin
       if (dump_fd != 0) $fdisplay(dump_fd, "%h %0d", i_rx_tdata, i_rx_tuser);
       received++;
+      arrival_order.push_back(cycle);
       if (i_rx_tuser) user_words++;
       else arrival[longint'(i_rx_tdata[31:0])] = cycle;
       // After a loss, words of damaged blocks carry tuser and are not compared, and words of

@@ -212,11 +212,18 @@ task automatic test_rx_latency(real error_rate);
   longint                 carried;
   longint                 cycles;
   longint unsigned        uncorrectable;
+  longint                 order_base;
+  bit                     model_checks;
   string                  name;
 
   name = mode_name(test_mode);
   rx_loopback_start(0, 0, error_rate);
-  if (rx_dump.model_only) sink.check = SINK_NONE;
+  order_base = sink.received;
+
+  // With line errors a block can leave marked uncorrectable, so the model is the check of every
+  // word and mark, and a frame's first word is found by its place in the output.
+  model_checks = rx_dump.model_only || (rx_dump.enabled && error_rate > 0.0);
+  if (model_checks) sink.check = SINK_NONE;
   reg_read(REG_RX_ACTIVE, active);
   bound = longint'($floor(real'(active[3:0] + 1) * frame_cycles(test_mode))) +
       longint'(LATENCY_MARGIN);
@@ -239,8 +246,8 @@ task automatic test_rx_latency(real error_rate);
     while (rx_taken_edge(frame.start_bit + longint'(HDR_W)) < 0) @(posedge i_clk);
     frame_edge = rx_taken_edge(frame.start_bit);
     block_edge = rx_taken_edge(frame.start_bit + longint'(HDR_W));
-    while (sink.arrival_edge(
-        word_index
+    while (sink.order_edge(
+        order_base + word_index - rx_first_index
     ) < 0) begin
       if (now() > frame_edge + bound + 1)
         $fatal(
@@ -252,7 +259,7 @@ task automatic test_rx_latency(real error_rate);
         );
       @(posedge i_clk);
     end
-    arrival       = sink.arrival_edge(word_index);
+    arrival       = sink.order_edge(order_base + word_index - rx_first_index);
     latency       = arrival - frame_edge;
     block_latency = arrival - block_edge;
     if (latency > bound)
@@ -322,7 +329,7 @@ task automatic test_rx_latency(real error_rate);
   expect_counter(CNT_RX_WORDS, longint'(sink.received));
   expect_counter(CNT_LOF, 0);
   read_counter(CNT_UNCORR, uncorrectable);
-  if (!rx_dump.model_only && (uncorrectable != 0 || sink.user_words != 0 || sink.skipped != 0))
+  if (!model_checks && (uncorrectable != 0 || sink.user_words != 0 || sink.skipped != 0))
     $fatal(
         1,
         "%0d uncorrectable blocks, %0d tuser words, %0d words lost",
