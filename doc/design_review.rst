@@ -13,9 +13,8 @@ The table keeps each failing case, its severity, the fix now in the
 specification and the tests or runs that reach it. Where part of a case is
 reached by no test, the row says that it is not covered. A named test runs in
 ``make test`` unless the row names another target, and every HD top-level
-test runs at the product size of 64 engines. In a run of ``.ci/run`` on a
-clean clone of the release tree, all 121 HD and 48 SD top-level tests
-passed. The known issues document names any test that fails, and the test
+test runs at the product size of 64 engines. The known issues document gives
+the result of the last full run, names any test that fails, and the test
 plan says which targets run outside CI.
 
 .. list-table::
@@ -391,15 +390,20 @@ plan says which targets run outside CI.
        the commit beside the position. The commit unit forms X^3, X^5 and X^7
        by squarings and three multiplies per flip in its input stage, so its
        own terms leave a register. L_D stays 16. Positions still feed the
-       records, the window flips and the hit vectors.
+       records, the window flips and the hit vectors. The row and column
+       scales and the last group of a commit come from constant tables
+       indexed by the mode select and the group, and each engine's flips
+       decode their half and index from a mode value register of its own,
+       so that no cell of the mode decode drives the whole unit.
      - ``tb_msn_hd_engine`` (element against alpha^(2m-2-b) from the
        testbench's field), ``tb_msn_hd_syndrome_store`` (unused flips carry
        a nonzero element), ``tb_msn_hd_engine_array`` and store assertion
        ``a_element_of_position``, ``make formal`` (store proof with the
        element as an input under contract) and the ``dec_`` tests at E = 64.
-       Synthesis: ``make synth UNITS=msn_hd_synd_commit`` (511,723 cells,
-       timed within 7 GB, 103 ps short in its mode select) and
-       ``UNITS=msn_hd_syndrome_store``.
+       Synthesis: ``make synth UNITS=msn_hd_synd_commit`` (544,692 cells,
+       711 ps of slack). The whole store (``UNITS=msn_hd_syndrome_store``)
+       was last timed with the earlier commit unit, 103 ps short in its mode
+       select, and has not been timed with this one.
    * - R6-3
      - Every unit is timed on its own with 30% of the period on each port, so
        a path that crosses units is never timed with its real driver and
@@ -409,12 +413,17 @@ plan says which targets run outside CI.
        flop of the register block for about 118,000, 194,000 and 307,000
        flops of the engine array, syndrome store and window.
      - serious (timing of the tops unknown)
-     - None yet. The tops must be timed from the unit netlists and their
-       timing models, and every path that misses registered or pipelined,
-       with the reset cycle counts of the specification updated where a
-       stage is added. The receive reset now reaches the HD engine array,
-       syndrome store and window and each SD engine from a flop of its own
-       in the decoder, so the register block drives only these flops and
-       the smaller units, and each large fan-out has a full cycle.
-     - Not covered. ``make synth`` times each unit alone (known issues,
-       Synthesis and layout).
+     - Partly fixed. The HD and SD encoder outputs and the frame builder's
+       beat queue each end in a two-entry slice (``msn_beat_skid``) whose
+       ready is a register, so the ready chain from the gearbox stops at the
+       encoder. The receive reset reaches the HD engine array, syndrome
+       store and window and each SD engine from a flop of its own in the
+       decoder, so the register block drives only these flops and the
+       smaller units, and each large fan-out has a full cycle. No cycle
+       count of the specification changed. The builder's ``i_head_valid``
+       to ``o_pop`` path into the ingress queue remains, and the tops are
+       still to be timed from the unit netlists and their timing models.
+     - ``tx_*``, ``rx_srst``, ``rx_rate_*`` and the SD rate, transmit reset
+       and commit tests, ``make formal`` (beat slice). The paths between
+       units are not covered, because ``make synth`` times each unit alone
+       (known issues, Synthesis and layout).

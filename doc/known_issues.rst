@@ -10,9 +10,15 @@ targets outside CI named below, and the failing ones are named in
 Tests not run or not in CI
 --------------------------
 
-* Every HD top-level test builds with 64 engines. In a run of ``.ci/run`` on
-  a clean clone of the release tree before its last comment and document
-  changes, all 121 HD and 48 SD top-level tests passed at product size.
+* Every HD top-level test builds with 64 engines. In the last run of
+  ``.ci/run`` on a clean clone, 121 of 122 HD and 47 of 48 SD top-level tests
+  passed at product size. The two that failed checked more than the
+  specification states. ``rx_rate_512_3`` expected no uncorrectable block at
+  3e-4, and the design and the model both give two soon after lock.
+  ``sd_tx_commit_frame_s2`` let a commit start before the frame named by the
+  one before it was counted. Both tests are fixed and pass, with every
+  ``rx_rate_`` and ``rx_latency`` test run again, but the whole suite has not
+  been run since.
 * ``make test-dec-full`` (the 30 lowest and highest error rates of the
   decoder runs), ``make longrun``, ``make conflict-rules``, ``make synth`` and
   ``make pnr`` run outside CI, to keep ``.ci/run`` near its hour. The 30
@@ -65,10 +71,11 @@ Synthesis and layout
   timed with their real drivers and loads. The full tops are not synthesized
   or timed as one, because the HD build is several million cells: the whole
   window has 3,352,282 cells and the engine array 3,102,522 (SD decoder
-  6,228,911). The handshakes that pass through units combinationally (about
-  1.1 ns for the longer chain, added up from the unit reports) and the
-  fan-out of ``i_flush`` of the engine array, which comes straight from the
-  ``RX_SRST`` flop of the register block, are therefore untimed.
+  6,228,911). The frame builder's ``i_head_valid`` to ``o_pop`` path into
+  the ingress queue, which passes two units combinationally, is therefore
+  untimed. The encoder and builder outputs now end in ready slices, and the
+  large receive units take their reset from flops of their own in the
+  decoder (design review, R6-3), but these are checked only unit by unit.
 * All figures are before placement. Clocks are ideal and the ASAP7 libraries
   have no wire load model, so only pin loads count. The encoder stall enable
   reaches 59,017 flops with 839 ps of slack, and the engine array meets the
@@ -79,19 +86,18 @@ Synthesis and layout
   thousands of input delays. The path reports show a ``max_delay`` of
   1,554 ps in place of an input external delay. Hold paths from inputs take a
   matching minimum delay limit but are not reported.
-* The syndrome store misses 450 MHz by 103 ps before placement, inside its
-  commit unit (``make synth UNITS=msn_hd_synd_commit`` and
-  ``UNITS=msn_hd_syndrome_store``). The commit unit forms its own terms from
-  the error locations that the engines return (design review, R6-2) and is now
-  timed within 7 GB, with 1,947 ps of register-to-register slack. Its mode
-  select ``i_m_sel`` misses, because after the cut into slices one ``NAND2x1``
-  of the mode decode drives 187 pins of the hit and scale slices (640 ps).
-  Pre-placement buffering of the commit unit passed 7.1 GB and was stopped,
-  so it is not repaired. The fix is in the RTL: the engine array can pass the
-  half and index of each flip that it already has and the scale exponents a
-  cycle early, so that the commit unit no longer decodes the mode. Every other
-  path of the store, from the commit unit into the groups included, meets the
-  period by 592 ps after repair.
+* The syndrome store missed 450 MHz by 103 ps before placement on the mode
+  select ``i_m_sel`` of its earlier commit unit, where one ``NAND2x1`` of the
+  mode decode drove 187 pins of the hit and scale slices. Every other path of
+  the store, from the commit unit into the groups included, met the period by
+  592 ps after repair. The commit unit now takes its scales from tables
+  indexed by the mode select and the group, and each engine's flips read a
+  mode value register of their own (design review, R6-2). It meets 450 MHz
+  by 711 ps on its own (544,692 cells, ``make synth
+  UNITS=msn_hd_synd_commit``). Its worst path is the ``o_valid`` register,
+  which drives 242 pins with a 495 ps slew, to the hit vector ports. The whole
+  store has not been timed again with it (``make synth
+  UNITS=msn_hd_syndrome_store``).
 * The timing model of the store group and of
   the commit unit is written from the slack of each port
   (``syn/port_model.tcl``), because ``write_timing_model`` did not finish a
@@ -128,17 +134,19 @@ Synthesis and layout
   SDC now adds 100 ps of clock latency for the launching register in the
   parent to the minimum input delay. With it the window bank routes with the
   normal flow and meets hold by 24 ps (WC) and 25 ps (BC). The band row and
-  the select stage have not been laid out again. They still run without
-  timing repair (``SKIP_CTS_REPAIR_TIMING`` and ``SKIP_INCREMENTAL_REPAIR`` in
-  ``syn/Makefile``), and the band row, routed with no router violation under
-  the old SDC, misses hold by 21 ps (WC) and 24 ps (BC). The other routed
-  blocks were laid out under the old SDC too, so their hold figures on input
-  paths are pessimistic.
-* The SD select (33,211 cells) and metric (42,567 cells) stages fit the
-  machine but not a layout slot of 6 GB in detailed routing, since the HD
-  engine (25,350 cells) peaked at 7.9 GB there. They have been placed only.
-  After detailed placement, with estimated parasitics and ideal clocks, the
-  select stage has 745 ps and the metric stage 395 ps of setup slack.
+  the SD select stage now route in the same way. Clock tree synthesis found
+  no hold violation in the band row, and hold repair closed the select stage
+  with 3,016 buffers on its first sort level. The other routed blocks were
+  laid out under the old SDC, so their hold figures on input paths are
+  pessimistic.
+* The band row figures of the README come from a ``make pnr`` run on the
+  present RTL and SDC before the last one. The last run routed with no
+  router violation and was stopped while it wrote its results, so it gave
+  the cell count only.
+* The SD metric stage (42,567 cells) fits the machine, but its detailed
+  routing needs about 10 GB, as the select stage did (10.2 GB on four
+  threads), and it has been placed only. After detailed placement, with
+  estimated parasitics and ideal clocks, it has 395 ps of setup slack.
 * The conflict record (83,818 cells) is larger than the 60,000 cells that a
   layout on a 24 GB machine can hold, so it is not in the layout list. The
   same holds for the SD engine (340,151 cells), its extrinsic stage

@@ -85,9 +85,10 @@ SD build (`msn_fec_sd`, 200 Gb/s on a line of 640 three-bit soft samples):
 The points a user must know are listed below. `doc/known_issues.rst` gives
 these with their reasons, and every other open point, waiver and weakness.
 
-- Timing closure is not complete. The syndrome store misses 450 MHz by
-  103 ps before placement on the mode select of its commit unit, and the
-  window band row misses hold by 21 ps after layout.
+- Timing closure is not complete. The syndrome store missed 450 MHz by
+  103 ps before placement on the mode select of its commit unit. The commit
+  unit rebuilt since meets it by 711 ps on its own, but the whole store has
+  not been timed again with it.
 - Every unit is synthesized and timed on its own before placement, with 30%
   of the period as the budget of each port. The full tops are neither
   synthesized nor timed as one, so the paths between units have not been timed
@@ -135,7 +136,7 @@ Each figure names the make target that measured it. The targets are those of the
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Transmit client rate, every HD mode, 20 back-to-back frames | 400 Gb/s, no FIFO overflow, no line underrun | 400 Gb/s in all 15 modes, `o_tx_tready` never low, 0 underruns; peak ingress level 62 words (m = 256) to 195 words (m = 512) of 512 | `make test` (`tx_rate_*`) |
+| Transmit client rate, every HD mode, 20 back-to-back frames | 400 Gb/s, no FIFO overflow, no line underrun | 400 Gb/s in all 15 modes, `o_tx_tready` never low, 0 underruns; peak ingress level 66 words (m = 256) to 198 words (m = 512) of 512 | `make test` (`tx_rate_*`) |
 | Payload count after a 500-cycle line stall | C <= C_max | every frame within C_max, 0 underruns after the stall | `make test` (`tx_stall`) |
 | Lock time from any offset and rotation | 3 frames | 1.03 frames (m = 512), 1.15 frames (m = 256, t = 4), worst over 4 rotations and 12 offsets | `make test` (`rx_lock_*`) |
 | Loss of frame | after 5 bad alignment words | on the fifth, not the fourth | `make test` (`rx_case_loss5`) |
@@ -149,7 +150,7 @@ Each figure names the make target that measured it. The targets are those of the
 | Decoder corner cases at 64 engines (DR-1, DR-2 twice, DR-5 with the stored-syndrome checker, miscorrection into the outgoing block) | bit for bit with the model | bit for bit; DR-1 stress (m = 256, W = 5, 3 passes, 6e-3) drops 3,805 of 30,946 decodes | `make test` (`dec_dr*`, `dec_miscorrect`) |
 | Receive findings at 64 engines: t rise at one m with corrupted headers, split new-mode header with a long gap, loss declared at a frame, lost countdown at one m with line errors at 1e-3 | as the specification, bit for bit with the model | bit for bit; every new-mode block that leaves before the switch carries `o_rx_tuser`; words, `o_rx_tuser` and counters match the model through both recovery rules with the engines correcting | `make test` (`rx_mode_t_rise`, `rx_mode_split_header`, `rx_case_loss_block`, `rx_mode_lost_noisy`) |
 | Configuration limit at 64 engines, every m | the set at the limit runs, one step above is rejected | as required, traffic and active set untouched by the rejected commit | `make test` (`rx_cfg_limit_<m>`) |
-| SD client rate, 20 back-to-back frames at 126.7 cycles | 200 Gb/s, no FIFO overflow, no line stall | 199.7 Gb/s taken, `o_tx_tready` never low, 0 underruns, every word delivered once and in order (longest transit 598 cycles); 200.0 Gb/s over 100 frames in the decoding tests and 199.9 Gb/s with frames 124 cycles apart | `make test` (`sd_rate_200g`, `sd_dec_*`, `sd_pace124`) |
+| SD client rate, 20 back-to-back frames at 126.7 cycles | 200 Gb/s, no FIFO overflow, no line stall | 199.7 Gb/s taken, `o_tx_tready` never low, 0 underruns, every word delivered once and in order (longest transit 612 cycles); 200.0 Gb/s over 100 frames in the decoding tests and 199.9 Gb/s with frames 124 cycles apart | `make test` (`sd_rate_200g`, `sd_dec_*`, `sd_pace124`) |
 | SD latency, word holding the first block sample to the first client word | fixed, at most 3 T + 256 = 628 cycles | 426 to 429 cycles, the same for every block with the same first data slot, `LATENCY` read back equal | `make test` (`sd_rate_200g`, `sd_dec_*`, `sd_pace124`, `sd_prbs`) |
 | SD decoder latency, frame start at the decoder to first decoded beat | fixed | 416 cycles for every block at frame spacings of 124 and 126.7 cycles, seeds 1 to 3 | `make test` (`tb_msn_sd_decoder`) |
 | SD decoded output against the model, 100 frames at Eb/N0 of 5.0, 4.35 and 3.0 dB | bit for bit | bit for bit, words, `o_rx_tuser` and counters; 0, 55 and 107 of 107 output blocks uncorrectable | `make test` (`sd_dec_*`) |
@@ -162,8 +163,8 @@ Each figure names the make target that measured it. The targets are those of the
 | SD resets in mid-traffic (power-on, TX soft, RX soft, RX soft after an uncorrectable burst) | an APB access and a client word in the first cycle after each | an APB setup phase and a client handshake in the first cycle after each reset; after `i_rst_n` relock and every later word in order; after `RX_SRST` output and counters bit for bit with the model, also with two uncorrectable blocks of the burst in the decoder at the reset; after `TX_SRST` one loss of frame, relock and the words from the relock on in order | `make test` (`sd_rst_por`, `sd_tx_srst`, `sd_srst`, `sd_burst_srst`) |
 | SD PRBS31 end to end, 20 frames at 5.0 dB | no error | 1,650 PRBS31 words, the checker locked, 0 errors and no loss of lock, output and counters bit for bit with the model | `make test` (`sd_prbs`) |
 | HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` (`tb_msn_hd_window`, also run at 16 engines) |
-| Clock | 450 MHz on ASAP7 | every synthesized unit meets it before placement except the syndrome store, which misses by 103 ps on the mode select of its commit unit; the full tops have no timing figure | `make synth` |
-| RTL coverage of the test run, 191 runs merged | 90% of lines and of branches, every cover point of the test plan | lines 2,595 of 2,600 (99.8%), branches 1,115 of 1,123 (99.3%), 51 of 52 cover points hit; `cp_restart_crossing_drop` is a listed known miss | `make test` |
+| Clock | 450 MHz on ASAP7 | every synthesized unit meets it before placement except the syndrome store, which missed by 103 ps on the mode select of its earlier commit unit; the commit unit rebuilt since meets it by 711 ps, and the whole store has not been timed again with it; the full tops have no timing figure | `make synth` |
+| RTL coverage of the test run, 191 runs merged | 90% of lines and of branches, every cover point of the test plan | lines 2,595 of 2,600 (99.8%), branches 1,115 of 1,123 (99.3%), 51 of 52 cover points hit in the last complete report; `cp_restart_crossing_drop`, missed there, has since been reached by `rx_mode_split_noisy` (3 hits), and the report now fails on any miss | `make test` |
 
 ### HD latency per mode
 
@@ -223,12 +224,14 @@ were measured again on this release's RTL, the others on the RTL before it.
 | `msn_hd_engine` | 25,591 | 1,118 | 0 | 560 | `i_synd` to `u_locator/sigma2_r` | 22 | 789 |
 | `msn_hd_scheduler` | 6,470 | 865 | 0 | 246 | `i_beat` to `o_cfg_take` | 16 | 850 |
 
-- The encoder stall enable (`i_coded_ready`) reaches all 59,017 flops through
-  a buffer tree of about ten levels and arrives with 839 ps of slack.
-- The encoder passes `i_coded_ready` to `o_beat_ready` combinationally, and
-  the frame builder passes `i_head_valid` to `o_pop`, which goes on into the
-  ingress queue. Added up from the unit reports, the longer chain takes about
-  1.1 ns, but only a top-level run checks it.
+- The encoder and frame builder rows were measured before the two-entry ready
+  slices (`msn_beat_skid`) went in at the encoder output and after the frame
+  builder's beat queue. The stall enable of each is now the slice's ready
+  register, so no ready path runs from the gearbox back to the builder or the
+  ingress. The frame builder still passes `i_head_valid` to `o_pop` into the
+  ingress queue, which only a top-level run checks.
+- The encoder stall enable reached all 59,017 flops through a buffer tree of
+  about ten levels and arrived with 839 ps of slack.
 
 ### Large HD units
 
@@ -255,8 +258,8 @@ hour each and up to 6 GB.
 | `msn_hd_window_band` | `msn_hd_window_band_row` (model) | 1,290,293 | 65,594 | 0 | 675 | `i_release` to `o_col_fill_en`, 5 levels (register to register 1,573) | `make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"` |
 | `msn_hd_window_out` | none | 290,540 | 13,023 | 0 | 885 | `row_r` to `o_release`, 13 levels (register to register 1,049) | `make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"` |
 | `msn_hd_window` | `msn_hd_window_plane`, `msn_hd_window_band`, `msn_hd_window_out` | 3,352,282 | 306,544 | 2,368 | 853 | `u_out/row_r` to the fill read enable of a column plane bank, 30 levels (register to register) | `make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"` |
-| `msn_hd_synd_commit` | none | 511,723 | 5,611 | 0 | -103 | `i_m_sel` to `o_column_scale`, 16 levels (register to register 1,947) | `make synth UNITS=msn_hd_synd_commit` |
-| `msn_hd_syndrome_store` | `msn_hd_synd_group` (model), `msn_hd_synd_commit` (model) | 6,633,728 | 199,919 | 0 | -103 | the mode select of the commit unit; every other path 592 after repair, `i_ingest_row` to a column coefficient register (register to register 627) | `make synth UNITS=msn_hd_syndrome_store` |
+| `msn_hd_synd_commit` | none | 544,692 | 5,866 | 0 | 711 | `o_valid` register to `o_row_hits`, 11 levels (register to register 1,917) | `make synth UNITS=msn_hd_synd_commit` |
+| `msn_hd_syndrome_store` | `msn_hd_synd_group` (model), `msn_hd_synd_commit` (model) | 6,633,728 | 199,919 | 0 | -103 | with the earlier commit unit (511,723 cells), on its mode select; every other path 592 after repair, `i_ingest_row` to a column coefficient register (register to register 627) | `make synth UNITS=msn_hd_syndrome_store` |
 
 - The conflict record is combinational and has no port budget, so its slack
   is the period less its delay. Its figure comes from the timing step of its
@@ -295,8 +298,8 @@ below. Every SD unit meets 450 MHz before placement.
   flop of `msn_sd_ram_group`, or by one AND2 that holds the macros idle in
   reset, with at most 16 macro loads. The copies carry `(* keep *)` so that
   Yosys does not merge them.
-- The SD encoder passes `i_coded_ready` to `o_beat_ready` combinationally, so
-  its worst path takes both port budgets.
+- The SD encoder row was measured before its output ready slice went in,
+  when it passed `i_coded_ready` to `o_beat_ready` combinationally.
 
 ## Layout
 
@@ -305,11 +308,13 @@ the OpenROAD flow, from one config and SDC, and `syn/pnr_report.tcl` times the
 routed design from `6_final.odb` and its parasitics at the slow (WC) and fast
 (BC) corners. Every port has a maximum and a minimum delay. The minimum input
 delay includes 100 ps of clock latency for the launching register in the
-parent. Only the window bank has been laid out with that SDC so far. The other
+parent. The window bank, the band row and the SD select stage have been laid
+out with that SDC and the normal flow, timing repair included. The other
 blocks were laid out with a minimum input delay of 20 ps, so their hold
 figures on input paths are pessimistic. Detailed routing runs on `PNR_CORES`
 threads (4 by default), and its memory grows with the thread count (the HD
-engine peaked at 7.9 GB on eight).
+engine peaked at 7.9 GB on eight, and the SD select stage at 10.2 GB on four
+in 89 minutes).
 
 | Block | Cells | Core use | Last step | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | Router DRC violations | Make target |
 |---|---:|---:|---|---:|---:|---:|---|
@@ -318,18 +323,17 @@ engine peaked at 7.9 GB on eight).
 | `msn_hd_scheduler` | 6,591 | 50% | routed | 262, 611 | 14, 10 | 0 | `make pnr BLOCKS=msn_hd_scheduler` |
 | `msn_hd_engine` | 24,152 | 50% | routed | 277, 989 | 55, 27 | 0 | `make pnr BLOCKS=msn_hd_engine` |
 | `msn_hd_window_bank` (one macro) | 783 | 20% | routed | 1,131, 1,372 | 24, 25 | 0 | `make pnr BLOCKS=msn_hd_window_bank` |
-| `msn_hd_window_band_row` | 21,773 | 30% | routed without timing repair | 717, 1,139 | -21, -24 | 0 | `make pnr BLOCKS=msn_hd_window_band_row` |
+| `msn_hd_window_band_row` | 21,774 | 30% | routed | 729, 1,152 | 78, 76 | 0 | `make pnr BLOCKS=msn_hd_window_band_row` |
 | `msn_sd_eng_algebra` | 1,661 | 50% | routed | 201, 908 | 8, 11 | 0 | `make pnr BLOCKS=msn_sd_eng_algebra` |
 | `msn_sd_eng_syndrome` | 6,502 | 50% | routed | 801, 1,207 | 19, 14 | 0 | `make pnr BLOCKS=msn_sd_eng_syndrome` |
-| `msn_sd_eng_select` | 33,211 | 50% | placed | 745 (estimated, WC) | not timed | not routed | `make pnr BLOCKS=msn_sd_eng_select` |
+| `msn_sd_eng_select` | 35,460 | 50% | routed | 869, 1,260 | 51, 50 | 0 | `make pnr BLOCKS=msn_sd_eng_select` |
 | `msn_sd_eng_metric` | 42,567 | 50% | placed | 395 (estimated, WC) | not timed | not routed | `make pnr BLOCKS=msn_sd_eng_metric` |
 
 `msn_regs` needs the longer die edge of a 30% core use for its 1,353 ports,
-the band row its 3,100 ports, and the window bank the height of its macro. The
-band row misses hold on inputs that load its band registers through one mux,
-because it was laid out with the 20 ps minimum input delay and without timing
-repair, which stopped at its buffer limit. The SD select and metric stages
-were placed only, because their detailed routing needs more memory than a
-layout could have beside the other work on the machine. The conflict record,
+the band row its 3,100 ports, and the window bank the height of its macro.
+Hold repair added 3,016 buffers to the SD select stage, on the inputs of its
+first sort level. The SD metric stage was placed only, because its detailed
+routing needs more memory than a layout could have beside the other work on
+the machine. The conflict record,
 the SD engine and every larger unit do not fit a layout on this machine
 (known issues, Synthesis and layout).
