@@ -178,7 +178,9 @@ lists none.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 53 rows over 18 units. Rows whose lines only
+``dv/mutants/mutants.tsv`` holds 55 rows over 19 units. M57 and M58 were
+drawn from the two-entry beat slice when it joined the table, with the frame
+builder's testbench as its test. Rows whose lines only
 moved keep their text with the new line number, and M13 follows the deframer
 gearbox line that is now written per bit plane. M12 and M26 were killed and
 left the table when their lines were removed from the RTL. M36 left when the
