@@ -19,7 +19,8 @@ proc read_text { path } {
 
 # STEP LOGS
 # A step log is renamed from its .tmp name and closed by the time line when the step ends,
-# and a failed step also says that its command exited with an error.
+# and a failed step also says that its command exited with an error. The flow also renames the
+# log of a step that was killed, which then has no time line.
 set steps {1_1_yosys_canonicalize 1_2_yosys 1_synth 2_1_floorplan 2_2_floorplan_macro
   2_3_floorplan_tapcell 2_4_floorplan_pdn 3_1_place_gp_skip_io 3_2_place_iop 3_3_place_gp
   3_4_place_resized 3_5_place_dp 4_1_cts 5_1_grt 5_2_route 5_3_fillcell 6_1_fill 6_report}
@@ -37,7 +38,7 @@ foreach step $steps {
   }
   set pattern {Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.}
   if { ![regexp -line $pattern $text -> hours minutes secs kb] } {
-    fail "step=$last_step unparsed time line in $step.log"
+    fail "step=$last_step $step did not finish (no time line in $step.log)"
   }
   scan "0$hours $minutes $secs" "%d %d %f" hours minutes secs
   set seconds [expr { $seconds + 3600 * $hours + 60 * $minutes + $secs }]
