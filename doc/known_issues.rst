@@ -39,7 +39,8 @@ Tests not run or not in CI
 * The gate-level test of a synthesized netlist has not been run.
 * ``make test`` is also the coverage run, and the coverage figures are those
   of the README. The lines and branches left unhit in the coverage runs so far
-  are in ``msn_hd_window_out`` (``first_beat_lead``),
+  are in ``msn_hd_window_out`` (the case items of ``first_beat_lead``,
+  which Verilator counts as unhit although the function runs),
   ``msn_rx_egress_slots``, ``msn_frame_sequencer``,
   ``msn_rx_egress_descramble`` and ``msn_sd_dec_schedule``. That the
   cover-point checker adds no line point of its own was checked on an

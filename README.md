@@ -164,7 +164,7 @@ Each figure names the make target that measured it. The targets are those of the
 | SD PRBS31 end to end, 20 frames at 5.0 dB | no error | 1,650 PRBS31 words, the checker locked, 0 errors and no loss of lock, output and counters bit for bit with the model | `make test` (`sd_prbs`) |
 | HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` (`tb_msn_hd_window`, also run at 16 engines) |
 | Clock | 450 MHz on ASAP7 | every synthesized unit meets it before placement except the syndrome store, which missed by 103 ps on the mode select of its earlier commit unit; the commit unit rebuilt since meets it by 711 ps, and the whole store has not been timed again with it; the full tops have no timing figure | `make synth` |
-| RTL coverage of the test run, 191 runs merged | 90% of lines and of branches, every cover point of the test plan | lines 2,595 of 2,600 (99.8%), branches 1,115 of 1,123 (99.3%), 51 of 52 cover points hit in the last complete report; `cp_restart_crossing_drop`, missed there, has since been reached by `rx_mode_split_noisy` (3 hits), and the report now fails on any miss | `make test` |
+| RTL coverage of the test run, 192 runs merged | 90% of lines and of branches, every cover point of the test plan | lines 2,598 of 2,603 (99.8%), branches 1,129 of 1,137 (99.3%), 52 of 52 cover points hit, from the databases of a clean-clone `.ci/run` with the report run again after the commit unit's table functions were excluded | `make test` |
 
 ### HD latency per mode
 
