@@ -1,9 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it and reported
-faults that they could show. A second reading of the plan found five more
+The plan was reviewed before design work with only the requirements and the
+plan at hand. Concrete cases were worked through it, and only faults that a
+case could show were reported. A second reading of the plan found five more
 cases (R2 rows), and specifying the receive mode change found R3-1. A reading
 of the HD decoder once it was in the receive path found the R4 rows, and the
 DR-1 stress test found R5-1. A long burst at full SD line rate found R6-1,

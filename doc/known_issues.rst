@@ -36,6 +36,10 @@ Tests not run or not in CI
   before a change are not tested.
 * ``tb_msn_hd_engine_array`` runs at 16 engines, for the reason given in the
   test plan.
+* The directed cases of R2-1, R2-3 and R2-4 (``rx_hdr_predict``,
+  ``rx_chain_start_rows`` and ``rx_relock_shorter``) are not written yet
+  (test plan, Planned tests), and no test loops back a change of m (design
+  review, DR-7).
 * The gate-level test of a synthesized netlist has not been run.
 * ``make test`` is also the coverage run, and the coverage figures are those
   of the README. The lines and branches left unhit in the coverage runs so far
@@ -76,11 +80,11 @@ Synthesis and layout
   untimed. The encoder and builder outputs now end in ready slices, and the
   large receive units take their reset from flops of their own in the
   decoder (design review, R6-3), but these are checked only unit by unit.
-* All figures are before placement. Clocks are ideal and the ASAP7 libraries
-  have no wire load model, so only pin loads count. The encoder stall enable
-  reaches 59,017 flops with 839 ps of slack, and the engine array meets the
-  period by 84 ps on ``i_flush`` with its port budget through a conflict
-  record. Wire delay will take part of these margins.
+* All ``make synth`` figures are before placement. Clocks are ideal and the
+  ASAP7 libraries have no wire load model, so only pin loads count. The
+  encoder stall enable reaches 59,017 flops with 839 ps of slack, and the
+  engine array meets the period by 84 ps on ``i_flush`` with its port budget
+  through a conflict record. Wire delay will take part of these margins.
 * The input budget is one path delay limit from all data inputs, not an input
   delay on each port, because OpenSTA did not finish a unit with tens of
   thousands of input delays. The path reports show a ``max_delay`` of
@@ -111,21 +115,23 @@ Synthesis and layout
 * The window plane, band and whole window meet 450 MHz only after OpenROAD
   ``repair_design -pre_placement`` has buffered the nets that fan out to their
   1,024 bank and 64 row models. Before repair the plane and the window miss by
-  13,781 ps and the band by 396 ps. The buffer trees (9,447 buffers in a
-  plane, 161,097 in the whole window) will change once the banks are placed.
-* ``repair_design`` reported slew violations on 64 nets of the SD buffers, 16
-  of the SD output unit and 83 of the SD decoder, and inserted no buffer
-  before placement. The buffers and the decoder have not been repaired again
-  since the input budget took its present form.
+  13,781 ps and the band by 396 ps in ``make synth``. The buffer trees (9,447
+  buffers in a plane, 161,097 in the whole window) will change once the banks
+  are placed.
+* In ``make synth``, ``repair_design`` reported slew violations on 64 nets of
+  the SD buffers, 16 of the SD output unit and 83 of the SD decoder, and
+  inserted no buffer before placement. The buffers and the decoder have not
+  been repaired again since the input budget took its present form.
 * ``make pnr`` lays out each block of its list on its own, and the routed
   blocks are timed at WC and BC from ``6_final.odb`` and its extracted
   parasitics. The scheduler, performance monitor, HD engine and the SD
   algebra and syndrome stages route with no router violation and meet setup
   and hold at both corners. The register block keeps its figures from an
   earlier run and was not laid out again.
-* Inputs that reach a register or a macro pin through little logic missed
-  hold after clock tree synthesis while the SDC gave every input a minimum
-  delay of 20 ps from the ideal clock at the port, because the capturing
+* In ``make pnr``, inputs that reach a register or a macro pin through
+  little logic missed hold after clock tree synthesis while the SDC gave
+  every input a minimum delay of 20 ps from the ideal clock at the port,
+  because the capturing
   register sits behind the clock tree. Hold repair then stopped at its buffer
   limit and failed the step in the band row (1,024 ``o_band`` registers, 72 ps
   short), the SD select stage (1,536 first-level sort registers, 200 ps short)
@@ -146,7 +152,8 @@ Synthesis and layout
 * The SD metric stage (42,567 cells) fits the machine, but its detailed
   routing needs about 10 GB, as the select stage did (10.2 GB on four
   threads), and it has been placed only. After detailed placement, with
-  estimated parasitics and ideal clocks, it has 395 ps of setup slack.
+  estimated parasitics and ideal clocks, it has 395 ps of setup slack
+  (``make pnr BLOCKS=msn_sd_eng_metric``).
 * The conflict record (83,818 cells) is larger than the 60,000 cells that a
   layout on a 24 GB machine can hold, so it is not in the layout list. The
   same holds for the SD engine (340,151 cells), its extrinsic stage
@@ -172,8 +179,9 @@ Synthesis and layout
 Failing tests
 -------------
 
-No test of ``make test`` fails at present, and ``dv/tests/known_failures.txt``
-lists none.
+No test of ``make test`` is known to fail, and ``dv/tests/known_failures.txt``
+lists none. The whole suite has not been run since the two fixes given under
+Tests not run or not in CI.
 
 Mutants
 -------
@@ -230,8 +238,8 @@ checks out.
   share, with the bank ports compared in every cycle.
 * M39, M40 and M41 (engine array) are killed.
 
-The proof times below are those of ``dv/mutants/run_mutants.py --only``,
-the runner of ``make mutants``.
+The proof times below were measured by the runner of ``make mutants``
+(``dv/mutants/run_mutants.py``), run on these rows alone with ``--only``.
 
 ===  ==========================  =====  ==========================================
 Row  Module                      Tasks  Result
@@ -283,7 +291,8 @@ Weaknesses
   the same drop in its own reference and requires such crossings on every
   seed, so it tests the store under the drop but not the drop logic itself.
   At the top level only ``rx_mode_split_noisy`` reaches the drop (the cover
-  point ``cp_restart_crossing_drop``, three hits in its coverage database).
+  point ``cp_restart_crossing_drop``, three hits in its coverage database
+  of ``make test``).
   On a line without gaps the first beat of a block comes before the first
   slot of the period that pairs its predecessor's rows, so no such decode is
   in flight when the entry is cleared. The test splits the first header of
@@ -327,10 +336,10 @@ Weaknesses
   word and loses the first frames after the release. The words from the
   relock on are compared in order.
 * The DR-1 stress test (m = 256, W = 5, three passes at 6e-3) drops 3,805
-  of 30,946 decodes (12%) and matches the model bit for bit. A position
-  recorded twice in one record cannot occur in operation, so that row of the
-  rule is reached only in the engine array testbench, which drives the
-  decision directly.
+  of 30,946 decodes (12%) in ``make test`` and matches the model bit for
+  bit. A position recorded twice in one record cannot occur in operation, so
+  that row of the rule is reached only in the engine array testbench, which
+  drives the decision directly.
 * Blocks soon after lock can be uncorrectable at moderate error rates (m =
   512, W = 7, two passes at 1e-3 for t = 3 and 2e-3 for t = 4), in the design
   and in the model alike, so the 64-engine rate tests run at 1e-4 to 5e-4.
@@ -344,9 +353,9 @@ Weaknesses
 * The counter wrap test forces the two halves of a ``msn_perf_mon`` counter
   below 2^64, with assertions off for those cycles, because the specification
   gives no preset. It names two registers of the module body.
-* The SD engine is about 483,000 generic cells (16 would be about 7.7 M). The
-  SD scale factors were tuned on 24 to 40 blocks per setting and are not
-  checked against a published curve.
+* The SD engine is about 483,000 generic cells in ``make synth`` (16 would
+  be about 7.7 M). The SD scale factors were tuned on 24 to 40 blocks per
+  setting and are not checked against a published curve.
 * The register header test reads the RTL constants with regular expressions,
   so a restructure of ``msn_regs`` stops it with an error.
 * The ``rx_mode_*`` cases read ``IRQ_STATUS.RX_MODE_CHANGE`` every few
@@ -366,9 +375,6 @@ Weaknesses
   specification does not give the cycle in which the register takes a new
   value, so a read that meets the first word of a block may return the
   block before it, and the check allows either.
-* The HD top-level tests commit receive sets outside the ranges of the
-  configuration limit (W of 0, 4 and 9, no pass at one m) only under
-  traffic, in ``rx_cfg_limit_<m>``, and never before sync. The
-  configuration limit at 64 engines is tested exactly at its bound only for
-  m = 320, where 4 x (5 - 1) x 1,280 equals 64 x 320. For the other m no set
-  meets the bound exactly, and the set closest to it is used.
+* The configuration limit at 64 engines is tested exactly at its bound only
+  for m = 320, where 4 x (5 - 1) x 1,280 equals 64 x 320. For the other m no
+  set meets the bound exactly, and the set closest to it is used.

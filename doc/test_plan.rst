@@ -17,15 +17,15 @@ relies on the engine count carries ``+engines=64``, and the testbench stops it
 on a build with another count. ``make test-dec-full`` runs the rest of the
 decoder error rates on the same build, outside CI.
 
-The HD top-level testbench needs about 1.7 GB and from about 8 minutes on an
-idle machine to half an hour on a loaded one to build. It verilates the HD
-engine once as a hierarchical block (``rtl/msn_hd_sim.vlt``) for its 64
-instances, and the SD testbenches verilate the SD engine once in the same way
-(``rtl/msn_sd_sim.vlt``). These builds verilate without ``--build`` and run
-the generated makefile afterwards, because Verilator 5.052 gives the two
-outputs of a hierarchical block one make rule, so a parallel build could
-verilate the block twice at once. ``make elab`` needs about 5 GB for the HD
-top.
+In ``make test`` the HD top-level testbench needs about 1.7 GB and from
+about 8 minutes on an idle machine to half an hour on a loaded one to build.
+It verilates the HD engine once as a hierarchical block
+(``rtl/msn_hd_sim.vlt``) for its 64 instances, and the SD testbenches
+verilate the SD engine once in the same way (``rtl/msn_sd_sim.vlt``). These
+builds verilate without ``--build`` and run the generated makefile
+afterwards, because Verilator 5.052 gives the two outputs of a hierarchical
+block one make rule, so a parallel build could verilate the block twice at
+once. ``make elab`` needs about 5 GB for the HD top.
 
 Reference model
 ---------------
@@ -113,6 +113,17 @@ Unit testbenches
        with the syndrome store it contains, needs more memory than CI has
        for it beside the other builds. The top-level decoder tests run the
        array at 64 engines.
+   * - ``tb_msn_hd_window``
+     - flips in every tile of both planes and every band position, output
+       against a bit-level window model in the testbench, and the bank-port
+       assertion under the commit patterns of the worst legal configuration
+       of every m at their zero-slack start phases. It runs at 64 engines and
+       again at 16
+   * - ``tb_msn_hd_syndrome_store``
+     - the stored-syndrome invariant in every cycle at 16 engines under
+       random ingest and commits, against a window model in the testbench,
+       restart crossings dropped in every cycle of the span, and unused flips
+       that carry a nonzero element
    * - ``tb_msn_hd_scheduler``
      - slot, sweep and pass order, truncation, pair existence, flywheel at
        loss, mode change, output start at the fixed offset and the block's
@@ -388,10 +399,11 @@ two lower rates and are given for one line at the highest. Output bit errors
 are counted on the client words against the words sent, following the word
 index when a wrong payload count shifts the words. ``check_dec.py`` prints
 the same figure for every run, with the model's counters for that run's own
-line. The 30 runs of ``make test-dec-full`` pass on the design. At the
-lowest rates no block is uncorrectable and no output bit is in error. At the
-highest rates 16 to 104 blocks are uncorrectable (``dec_448_3_5e3`` has the
-fewest), in the design and in the model of each run's own line alike.
+line. The 30 runs of ``make test-dec-full`` passed on the design in their
+last run. At the lowest rates no block was uncorrectable and no output bit
+was in error. At the highest rates 16 to 104 blocks were uncorrectable
+(``dec_448_3_5e3`` had the fewest), in the design and in the model of each
+run's own line alike.
 
 ==================  ======  ====================  =================
 Test                Rate    Uncorrectable blocks  Output bit errors
@@ -722,8 +734,8 @@ about 2e-18 losses per frame at 2e-2.
 Planned tests
 -------------
 
-These tests wait for the HD decoder in the receive path or for a testbench
-checker. Each rule is already in the specification.
+These directed tests are not written yet. Each rule is already in the
+specification, and the design review names the tests that reach it in part.
 
 .. list-table::
    :header-rows: 1

@@ -141,9 +141,9 @@ Each figure names the make target that measured it. The targets are those of the
 | Lock time from any offset and rotation | 3 frames | 1.03 frames (m = 512), 1.15 frames (m = 256, t = 4), worst over 4 rotations and 12 offsets | `make test` (`rx_lock_*`) |
 | Loss of frame | after 5 bad alignment words | on the fifth, not the fourth | `make test` (`rx_case_loss5`) |
 | No false loss of frame, `RX_CFG.TOL` = 6, m = 256 | none | 0 losses in 50,000 frames at a BER of 1e-4 and at 2e-2 | `make longrun` |
-| Decode drop rate of the conflict rule (DR-11), engine array unit test, 16 engines, seeds 1 to 5 | reported | 0 to 0.03% in pass order, 1.0% to 6.2% in a random slot order that reissues recent slots | `make test` (`tb_msn_hd_engine_array`) |
+| Decode drop rate of the conflict rule (DR-11), engine array unit test, 16 engines, seeds 1 to 5 | reported | 0 to 0.03% in pass order, 1.0% to 6.2% in a random slot order that reissues recent slots | `make test` (`tb_msn_hd_engine_array`, which runs seed 1 only) |
 | HD engine latency | L_D <= 16 cycles issue to commit | engine 10 cycles | `make test` (`tb_msn_hd_engine`) |
-| Receive latency, fixed per mode (W = 7, two passes, 64 engines) | <= (W+1) T + 256 cycles | the same for every frame, equal to `LATENCY`, within the limit in every mode (latency table below) | `make test` (`rx_latency`, `rx_latency_256_4`, `rx_rate_*`) |
+| Receive latency, fixed per mode (W = 7, 64 engines) | <= (W+1) T + 256 cycles | the same for every frame, equal to `LATENCY`, within the limit in every mode (latency table below) | `make test` (`rx_latency`, `rx_latency_256_4`, `rx_rate_*`) |
 | HD decoded output against the model, 100 frames per mode at 64 engines, W = 7, two passes | bit for bit, three error rates per mode | middle rate of all 15 modes: bit for bit, words, `o_rx_tuser` and every counter. Lowest and highest rates: bit for bit in all 30 runs, no uncorrectable block at the lowest rates and 16 to 104 uncorrectable blocks at the highest | `make test` (`dec_<m>_<t>_<rate>`), `make test-dec-full` |
 | HD rate and latency at 64 engines, all 15 modes, W = 7, two passes | 400 Gb/s, no FIFO overflow, no line stall, fixed latency <= (W+1) T + 256 | 400 Gb/s in every mode, `o_tx_tready` never low, no underrun, words bit for bit with the model, latency per mode in the table below | `make test` (`rx_rate_*`) |
 | HD rate and latency at 64 engines, the 12 modes with m = 320 to 512, W = 8, two passes | 400 Gb/s, no FIFO overflow, no line stall, fixed latency <= (W+1) T + 256 | 400 Gb/s in every mode, `o_tx_tready` never low, no underrun, words bit for bit with the model, latency per mode in the table below | `make test` (`rx_rate_w8_*`) |
