@@ -85,10 +85,9 @@ SD build (`msn_fec_sd`, 200 Gb/s on a line of 640 three-bit soft samples):
 The points a user must know are listed below. `doc/known_issues.rst` gives
 these with their reasons, and every other open point, waiver and weakness.
 
-- Timing closure is not complete. The syndrome store missed 450 MHz by
-  103 ps before placement on the mode select of its commit unit. The commit
-  unit rebuilt since meets it by 711 ps on its own, but the whole store has
-  not been timed again with it.
+- Timing closure is not complete. Every unit, the whole syndrome store
+  included, meets 450 MHz before placement, but the tops have no timing
+  figure yet.
 - Every unit is synthesized and timed on its own before placement, with 30%
   of the period as the budget of each port. The full tops are neither
   synthesized nor timed as one, so the paths between units have not been timed
@@ -128,7 +127,8 @@ eqy with yices and Bitwuzla, and Python 3.11 with NumPy, galois and pytest.
 The HD top-level testbench builds with 64 engines, and the HD and SD
 testbenches verilate their decoder engine once as a hierarchical block. The
 test plan gives the build time and memory to expect. A run of `.ci/run` on a
-clean clone took 48.5 minutes on 8 cores, with 6.4 GB in its largest process.
+clean clone took 121 minutes on 8 cores, with 6.4 GB in its largest process,
+while two syntheses ran beside it (the run before took 96 minutes alone).
 
 ## Measured results
 
@@ -163,7 +163,7 @@ Each figure names the make target that measured it. The targets are those of the
 | SD resets in mid-traffic (power-on, TX soft, RX soft, RX soft after an uncorrectable burst) | an APB access and a client word in the first cycle after each | an APB setup phase and a client handshake in the first cycle after each reset; after `i_rst_n` relock and every later word in order; after `RX_SRST` output and counters bit for bit with the model, also with two uncorrectable blocks of the burst in the decoder at the reset; after `TX_SRST` one loss of frame, relock and the words from the relock on in order | `make test` (`sd_rst_por`, `sd_tx_srst`, `sd_srst`, `sd_burst_srst`) |
 | SD PRBS31 end to end, 20 frames at 5.0 dB | no error | 1,650 PRBS31 words, the checker locked, 0 errors and no loss of lock, output and counters bit for bit with the model | `make test` (`sd_prbs`) |
 | HD window band fill, worst legal configuration per m at 64 engines | each band complete before its first beat | slack 0 in band 0 for every m, the derived bound, at every start phase | `make test` (`tb_msn_hd_window`, also run at 16 engines) |
-| Clock | 450 MHz on ASAP7 | every synthesized unit meets it before placement except the syndrome store, which missed by 103 ps on the mode select of its earlier commit unit; the commit unit rebuilt since meets it by 711 ps, and the whole store has not been timed again with it; the full tops have no timing figure | `make synth` |
+| Clock | 450 MHz on ASAP7 | every synthesized unit meets it before placement, the whole syndrome store by 537 ps after repair; the full tops have no timing figure | `make synth` |
 | RTL coverage of the test run, 192 runs merged | 90% of lines and of branches, every cover point of the test plan | lines 2,598 of 2,603 (99.8%), branches 1,129 of 1,137 (99.3%), 52 of 52 cover points hit, from the databases of a clean-clone `.ci/run` with the report run again after the commit unit's table functions were excluded | `make test` |
 
 ### HD latency per mode
@@ -259,7 +259,7 @@ hour each and up to 6 GB.
 | `msn_hd_window_out` | none | 290,540 | 13,023 | 0 | 885 | `row_r` to `o_release`, 13 levels (register to register 1,049) | `make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"` |
 | `msn_hd_window` | `msn_hd_window_plane`, `msn_hd_window_band`, `msn_hd_window_out` | 3,352,282 | 306,544 | 2,368 | 853 | `u_out/row_r` to the fill read enable of a column plane bank, 30 levels (register to register) | `make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"` |
 | `msn_hd_synd_commit` | none | 544,692 | 5,866 | 0 | 711 | `o_valid` register to `o_row_hits`, 11 levels (register to register 1,917) | `make synth UNITS=msn_hd_synd_commit` |
-| `msn_hd_syndrome_store` | `msn_hd_synd_group` (model), `msn_hd_synd_commit` (model) | 6,633,728 | 199,919 | 0 | -103 | with the earlier commit unit (511,723 cells), on its mode select; every other path 592 after repair, `i_ingest_row` to a column coefficient register (register to register 627) | `make synth UNITS=msn_hd_syndrome_store` |
+| `msn_hd_syndrome_store` | `msn_hd_synd_group` (model), `msn_hd_synd_commit` (model) | 6,675,221 | 200,174 | 0 | 537 | after repair, a commit unit hit port to a group input; 47 before repair, where one check mask register of a check slice drove 1,140 pins through one buffer | `make synth UNITS=msn_hd_syndrome_store` |
 
 - The conflict record is combinational and has no port budget, so its slack
   is the period less its delay. Its figure comes from the timing step of its
