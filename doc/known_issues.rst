@@ -14,9 +14,14 @@ Tests not run or not in CI
   ``.ci/run`` on a clean clone, all 122 HD and 48 SD top-level tests passed
   at product size, with the unit testbenches, the model tests and the
   coverage report.
+* ``.ci/run`` misses its half hour. On a clean clone it took 96 minutes on
+  8 cores alone and 121 minutes beside two syntheses. The HD top-level tests
+  take about three hours of simulation between them, and each mutant of the
+  engine array builds its unit testbench again, in up to 20 minutes under
+  load.
 * ``make test-dec-full`` (the 30 lowest and highest error rates of the
   decoder runs), ``make longrun``, ``make conflict-rules``, ``make synth`` and
-  ``make pnr`` run outside CI, to keep ``.ci/run`` near its hour. The 30
+  ``make pnr`` run outside CI, to keep ``.ci/run`` from growing further. The 30
   decoder runs passed in their last run, with the ``LATENCY`` reads checked.
 * The SD build has no long run. Every SD top-level test runs on two seeds.
   The second (``<name>_s2``) also takes another line offset, and a rotation
