@@ -75,7 +75,7 @@ Synthesis and layout
   the budget of each input and output. The paths between units have not been
   timed with their real drivers and loads. The full tops are not synthesized
   or timed as one, because the HD build is several million cells: the whole
-  window has 3,352,282 cells and the engine array 3,102,522 (SD decoder
+  window has 3,352,282 cells and the engine array 3,130,746 (SD decoder
   6,228,911). The frame builder's ``i_head_valid`` to ``o_pop`` path into
   the ingress queue, which passes two units combinationally, is therefore
   untimed. The encoder and builder outputs now end in ready slices, and the

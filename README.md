@@ -250,7 +250,7 @@ hour each and up to 6 GB.
 | Unit | Black boxes | Cells | Flops | Macros | Worst slack (ps) | Worst path | Make target |
 |---|---|---:|---:|---:|---:|---|---|
 | `msn_hd_conflict_record` | none | 83,818 | 0 | 0 | 894 | `i_valid` to `o_record`, 30 levels | `make synth UNITS=msn_hd_conflict_record` |
-| `msn_hd_engine_array` | `msn_hd_engine` (model), `msn_hd_conflict_record` | 3,102,522 | 118,151 | 0 | 84 | `i_flush` to `slot_record` of record 1, 34 levels (register to register 682) | `make synth UNITS=msn_hd_engine_array` |
+| `msn_hd_engine_array` | `msn_hd_engine` (model), `msn_hd_conflict_record` | 3,130,746 | 133,511 | 0 | 84 | `i_flush` to `slot_record` of record 1, 34 levels (register to register 682) | `make synth UNITS=msn_hd_engine_array` |
 | `msn_hd_synd_group` | none | 667,427 | 23,616 | 0 | 582 | `i_cross_column_enable` to a slot register, 21 levels, after repair with input buffers (register to register 1,896) | `make synth UNITS=msn_hd_syndrome_store` |
 | `msn_hd_window_bank` | none | 607 | 104 | 1 | 1,186 | `i_commit_rd` to `valid_r`, 11 levels (register to register 1,853) | `make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"` |
 | `msn_hd_window_plane` | `msn_hd_window_bank` (model) | 631,057 | 106,508 | 1,024 | 1,185 | `i_clear_slot` to a bank clear input, 6 levels (register to register 1,721) | `make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"` |
