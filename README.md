@@ -292,14 +292,14 @@ below. Every SD unit meets 450 MHz before placement.
 | `msn_sd_dec_buffers` | none | 644,953 | 39,822 | 512 | 1,259 | `i_write_ext` to macro write data | 6 | 1,468 |
 | `msn_sd_dec_output` | none | 139,975 | 11,739 | 128 | 844 | `i_decision` to `u_check.row_bad_r` | 14 | 1,156 |
 | `msn_sd_decoder` | `msn_sd_engine` (model), `msn_sd_dec_buffers`, `msn_sd_dec_output` | 6,228,911 | 553,517 | 640 | 576 | `i_srst` to `o_lof_frame` | 8 | 1,143 |
-| `msn_sd_encoder` | none | 92,709 | 12,897 | 0 | 631 | `i_coded_ready` to `o_beat_ready` | 6 | 1,609 |
+| `msn_sd_encoder` | none | 104,618 | 17,031 | 0 | 847 | `i_srst` to `o_beat_ready` | 2 | 1,624 |
 
 - Every macro control pin of the buffers and the output unit is driven by one
   flop of `msn_sd_ram_group`, or by one AND2 that holds the macros idle in
   reset, with at most 16 macro loads. The copies carry `(* keep *)` so that
   Yosys does not merge them.
-- The SD encoder row was measured before its output ready slice went in,
-  when it passed `i_coded_ready` to `o_beat_ready` combinationally.
+- The SD encoder row was measured with its output ready slice, by `make synth
+  BUILD_SD=1 UNITS=msn_fec_sd`, which was stopped before it reached the decoder.
 
 ## Layout
 
