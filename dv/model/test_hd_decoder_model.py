@@ -410,12 +410,13 @@ def test_hundred_frames_m256_is_fast():
     frames, _ = transmit(mode, payload_counts(mode, 100, 88))
     bits, _ = line_bits(frames)
     noisy, _ = mm.add_errors(bits, 4e-3, np.random.default_rng(8))
-    start = time.time()
+    start = time.time(), time.process_time()
     result = receive(noisy, capture=True)
-    model_time = time.time() - start
+    wall, cpu = time.time() - start[0], time.process_time() - start[1]
+    print(f"100 frames at mode 256: {wall:.1f} s wall, {cpu:.1f} s processor")
     words = result.words()[0]
     assert len(words) > 80 * 49
-    assert model_time < 20
+    assert cpu < 20
     assert_galois_agrees(result)
 
 

@@ -734,12 +734,12 @@ def test_case_streams_end_with_the_predicted_header():
 
 def test_hundred_frames_m512_is_fast():
     mode = mm.mode_value(512, 2)
-    start = time.time()
+    start = time.process_time()
     tx = mm.Transmitter()
     stream = np.concatenate([tx.frame(mode, 202, mm.client_words(n * 202, 202)).bits
                              for n in range(100)])
     mm.pack_line(stream)
-    assert time.time() - start < 20
+    assert time.process_time() - start < 20
 
 
 # TRANSMIT CHECKER SELF-TEST

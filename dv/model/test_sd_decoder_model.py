@@ -276,10 +276,10 @@ def test_hundred_blocks_are_fast():
     rng = np.random.default_rng(12)
     block = encoded_block(rng)
     blocks = [ch.transmit(block, rng, ebn0_db=WATERFALL_DB) for _ in range(100)]
-    start = time.time()
+    start = time.process_time()
     for samples in blocks:
         dm.decode_block(samples)
-    assert time.time() - start < 60
+    assert time.process_time() - start < 60
 
 
 # CHANNEL
