@@ -104,8 +104,11 @@ plan says which targets run outside CI.
        the bound on the ``o_tx_tready`` hold. ``tb_msn_rx_deframer`` checks
        the receive switch on agreeing countdown headers, and ``rx_mode_gap``
        receives a normal countdown at the top level. The looped mode changes
-       (``irq``, ``rx_cfg_traffic``) change t at one m. A looped change of m
-       is not covered.
+       (``irq``, ``rx_cfg_traffic``) change t at one m, and
+       ``rx_mode_loop_512_256`` loops back a change from m = 512 to m = 256
+       under 400 Gb/s of traffic at 1e-4: one receive switch without a loss,
+       the client hold within the drain, and every word, mark and counter
+       against the decoder model.
    * - DR-8
      - A mode taken from one CRC-protected header fails lock at high error
        rates and causes spurious mode changes.
@@ -184,9 +187,10 @@ plan says which targets run outside CI.
        ``rx_case_hdr_err``). ``tb_msn_hd_scheduler`` checks that the frames
        with a header error (one in eight) keep their pairs, and
        ``rx_case_hdr_err`` checks five header errors at m = 256, t = 3 against
-       the decoder model. The case itself, a four-error header at m = 256,
-       t = 4 between blocks with line errors, has no directed test and is not
-       covered.
+       the decoder model. ``rx_hdr_predict`` runs the case itself: a
+       four-error header at m = 256, t = 4 between blocks with errors at
+       6e-3, whose block keeps both pairs, is corrected and leaves marked
+       with the block before it, against the decoder model.
    * - R2-2
      - W = 7, 2 passes changed to W = 5, 3 passes: passes apply at once but W
        waits for an empty window, so three passes run over six pairs and
@@ -210,8 +214,9 @@ plan says which targets run outside CI.
        ``tb_msn_hd_scheduler`` checks the flag on the pairs of chain-start
        blocks. ``tb_msn_hd_engine_array`` decodes the rows of every
        chain-start block of its random chains and fails a decode that lands
-       in the zero half. The directed case of three errors in one column of a
-       chain-start block is not covered.
+       in the zero half. Top level: ``rx_chain_start_rows`` (three errors in
+       column 5 of the first t = 2 block after a countdown at m = 256,
+       corrected by its rows, against the decoder model).
    * - R2-4
      - After a loss at m = 512, a relock at m = 256 lets new blocks overwrite
        old blocks that have not left the window.
@@ -222,9 +227,12 @@ plan says which targets run outside CI.
      - ``tb_msn_hd_scheduler`` drops blocks after a loss until the window is
        empty and counts the skipped frames (``m512_w7_loss``,
        ``m256_w5_loss``). ``rx_case_loss_block`` and ``dec_dr10_slip`` check
-       a loss with blocks in the window against the decoder model. Every one
-       relocks in the same mode, so a relock into a shorter mode is not
-       covered.
+       a loss with blocks in the window against the decoder model, each
+       relocking in the same mode. ``rx_relock_shorter`` restarts the far end
+       from m = 512 into m = 256 at W = 7 without a drain: the old blocks
+       leave whole, the new blocks that arrive before the window has emptied
+       are skipped, and words, marks and ``CNT_LOF_FRAMES`` match the
+       decoder model.
    * - R2-5
      - A second transmit commit during a drain announces one mode in the
        first half of the countdown and another in the second half.

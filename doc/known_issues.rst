@@ -13,7 +13,11 @@ Tests not run or not in CI
 * Every HD top-level test builds with 64 engines. In the last run of
   ``.ci/run`` on a clean clone, all 122 HD and 48 SD top-level tests passed
   at product size, with the unit testbenches, the model tests and the
-  coverage report.
+  coverage report. The HD list now holds 126 tests. The four added since
+  (``rx_hdr_predict``, ``rx_chain_start_rows``, ``rx_relock_shorter`` and
+  ``rx_mode_loop_512_256``) have run on their own on the 64-engine build,
+  but not yet in a run of ``.ci/run``, so the coverage figures leave them
+  out.
 * ``.ci/run`` misses its half hour. On a clean clone it took 96 minutes on
   8 cores alone and 121 minutes beside two syntheses. The HD top-level tests
   take about three hours of simulation between them, and each mutant of the
@@ -36,10 +40,6 @@ Tests not run or not in CI
   before a change are not tested.
 * ``tb_msn_hd_engine_array`` runs at 16 engines, for the reason given in the
   test plan.
-* The directed cases of R2-1, R2-3 and R2-4 (``rx_hdr_predict``,
-  ``rx_chain_start_rows`` and ``rx_relock_shorter``) are not written yet
-  (test plan, Planned tests), and no test loops back a change of m (design
-  review, DR-7).
 * The gate-level test of a synthesized netlist has not been run.
 * ``make test`` is also the coverage run, and the coverage figures are those
   of the README. The lines and branches left unhit in the coverage runs so far

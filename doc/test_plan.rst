@@ -349,6 +349,39 @@ output.
        the words sent (``check_dec.py --unmarked-sent``). In
        ``rx_mode_restart_hdr_dec`` the first new header decodes, with
        ``chain_start`` and the other mode, which is a header error as well
+   * - ``rx_hdr_predict``
+     - m = 256, t = 4 with block errors at 6e-3 in nine consecutive frames
+       and four errors in the header of the middle one. The frame keeps its
+       predicted index, so its block pairs on both sides, and the case is
+       only written when the model corrects every error of that block, part
+       of them by its own rows and part by the columns of the next pair. The
+       block and the block before it leave marked (R2-1, R4-1, R4-5). Words,
+       ``o_rx_tuser`` and counters against the decoder model
+   * - ``rx_chain_start_rows``
+     - a countdown from t = 3 to t = 2 at m = 256, with three errors in
+       column 5 of the first t = 2 block, at rows 10, 20 and 30. The block
+       has ``chain_start``, and its t = 2 column component cannot correct
+       three errors, so only the rows of its pair with the all-zero
+       predecessor can. The block must leave unmarked with the words sent
+       (R2-3), with ``RX_MODE_CHANGE`` watched as in the ``rx_mode_*`` cases
+   * - ``rx_relock_shorter``
+     - m = 512 at W = 7 with traffic, then a far-end restart at m = 256
+       without a drain. The aligner loses frame on the fifth bad word and
+       relocks at m = 256 while the old blocks flywheel out. The 24 blocks
+       that arrive before the last old block has left are skipped, and
+       ``CNT_LOF_FRAMES`` counts the flywheel periods without a block. Every
+       m = 512 traffic block must leave unmarked with its words (R2-4).
+       Words, marks and every counter against the decoder model
+   * - ``rx_mode_loop_512_256``
+     - the transmitter changes from m = 512 to m = 256 (t = 2) with the drain
+       countdown under 400 Gb/s of traffic, looped back with errors at 1e-4.
+       The receiver must switch once, on the agreeing countdown headers,
+       with ``RX_MODE_CHANGE`` set after the first line word of the first
+       new frame and before the header decision of the frame after it, and
+       without a loss. The client is held for at most the drain plus one
+       new frame. The scoreboard and the decoder model check every word,
+       mark and counter and the ``LATENCY`` reads (DR-7), and
+       ``check_tx.py`` the transmitted drain
    * - ``rx_cfg_traffic``
      - receive sets committed while frames flow: a set with the same W
        takes effect at the next frame start, a W change waits for an empty
@@ -730,30 +763,6 @@ about 2e-18 losses per frame at 2e-2.
      - 1,936
      - 0
      - 7.5 min
-
-Planned tests
--------------
-
-These directed tests are not written yet. Each rule is already in the
-specification, and the design review names the tests that reach it in part.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test
-     - Case
-   * - ``rx_hdr_predict``
-     - m = 256, t = 4: a header with four errors inside a decoded chain. The
-       block keeps both pairs and, having a header error, is output marked
-       uncorrectable, and so is the block before it (R2-1, R4-1, R4-5).
-   * - ``rx_chain_start_rows``
-     - t = 2, three errors in column 5 of a chain-start block at rows 10, 20
-       and 30 are corrected by its row components (R2-3).
-   * - ``rx_relock_shorter``
-     - m = 512, W = 7, far-end restart at m = 256 without a drain: no old
-       block is overwritten, skipped frames count in ``CNT_LOF_FRAMES``
-       (R2-4).
 
 Formal
 ------

@@ -315,9 +315,67 @@ DR2_DISAGREE = random_flips(68, 6e-3, (7,))
 MISCORRECTION = random_flips(2, 1e-2, (4, 5))
 
 
+# HEADER PREDICTION INSIDE A DECODED CHAIN
+# Every traffic frame at m = 256, t = 4 carries block errors, and one header in the middle has four
+# errors. Its frame keeps the predicted index, so its block keeps both pairs and is corrected like
+# the others, and still leaves marked together with the block before it.
+HDR_PREDICT_RATE = 6e-3
+HDR_PREDICT_FRAME = 7
+
+
+def hdr_predict_event(run, case):
+    flips = {i: p.block_flips for i, p in enumerate(case.plan) if p.block_flips}
+    for log, win in zip(run.logs, run.windows):
+        for b, blk in enumerate(win.blocks):
+            if not blk.frame.header_error:
+                continue
+            before, after = win.blocks[b - 1], win.blocks[b + 1]
+            got = {i: sorted(map(tuple, np.argwhere(x.flips).tolist()))
+                   for i, x in ((case_frame(case, blk), blk), (case_frame(case, before), before))}
+            if (blk.pred != "prev" or after.pred != "prev" or not blk.uncorrectable
+                    or not before.uncorrectable or before.frame.header_error
+                    or any(got[i] != sorted(flips[i]) for i in got)):
+                raise RuntimeError(f"{case.name}: header error block pairs {before.pred}/"
+                                   f"{blk.pred}/{after.pred}, marks {before.uncorrectable} "
+                                   f"{blk.uncorrectable}, flips {[len(v) for v in got.values()]}")
+            rows = sum(1 for tg in log.toggles if tg[1] == b and tg[4].block == b)
+            columns = sum(1 for tg in log.toggles if tg[1] == b and tg[4].block == b + 1)
+            if not rows or not columns:
+                raise RuntimeError(f"{case.name}: {rows} row and {columns} column corrections in "
+                                   "the block with the header error")
+            return [f"the header of frame {HDR_PREDICT_FRAME} fails and is predicted, so its "
+                    f"block pairs on both sides: {rows} flips come from its own row components "
+                    f"and {columns} from the column components of the next pair, and it "
+                    f"leaves with every error corrected and marked, as does the block of frame "
+                    f"{HDR_PREDICT_FRAME - 1}"]
+    raise RuntimeError(f"{case.name}: no block with a header error")
+
+
+def case_frame(case, blk) -> int:
+    return int(blk.frame.position - case.offset) // mm.mode_info(case.mode).frame_bits
+
+
+def case_hdr_predict() -> Case:
+    rng = np.random.default_rng(78)
+    mode = mm.mode_value(256, 4)
+    count = mm.mode_info(mode).count_max
+    frames = tuple(range(3, 12))
+    plan = quiet(2) + [FramePlan(count) for _ in range(10)] + quiet(FLUSH_FRAMES)
+    for frame, bits in random_flips(78, HDR_PREDICT_RATE, frames).items():
+        plan[frame] = dataclasses.replace(plan[frame], block_flips=tuple(bits))
+    hit = tuple(sorted(rng.choice(np.arange(64, 127), 4, replace=False).tolist()))
+    plan[HDR_PREDICT_FRAME] = dataclasses.replace(plan[HDR_PREDICT_FRAME], header_flips=hit,
+                                                  note="4 header errors, predicted")
+    return Case("rx_hdr_predict", mode, plan, user=0x4D52_0256, engines=DECODER_ENGINES,
+                event=hdr_predict_event,
+                notes=["the block with the header error and the block before it leave marked "
+                       "although every error of both is corrected"])
+
+
 def all_cases() -> dict:
     cases = {c.name: c for c in (case_clean_m512t2(), case_rot270_straddle(), case_loss5(),
-                                 case_hdr_err(), case_slip(), case_loss_block())}
+                                 case_hdr_err(), case_slip(), case_loss_block(),
+                                 case_hdr_predict())}
     cases["rx_offsets"] = [case_offset(o, n) for n, o in enumerate(OFFSETS)]
     for case in (decoder_case("dec_dr2_flight", {**DR2_IN_FLIGHT, **DR2_DISAGREE},
                               all_events(same_bit_event(False), disagreement_event)),
@@ -330,7 +388,7 @@ def all_cases() -> dict:
 
 COMMITTED = ("rx_rot270_straddle", "rx_loss5", "rx_hdr_err")
 BUILD_TIME = ("rx_clean_m512t2", "rx_slip", "rx_offsets", "dec_dr2_flight", "dec_dr2_same",
-              "dec_miscorrect", "rx_loss_block")
+              "dec_miscorrect", "rx_loss_block", "rx_hdr_predict")
 
 
 # STREAM BUILD
@@ -555,7 +613,8 @@ def main(argv=None) -> int:
                 if flag and name in COMMITTED:
                     status = 1
     if args.build_time and not args.cases:
-        for path, size in gen_mode_cases.build(args.out, command):
+        for path, size in (gen_mode_cases.build(args.out, command)
+                           + gen_mode_cases.build_relock(args.out, command)):
             print(f"{path} {size} bytes")
     return status
 

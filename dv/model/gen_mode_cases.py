@@ -662,6 +662,153 @@ def build_restart(out_dir, command: str, first_decoded: bool = False) -> list:
     return files + [(folder / "tx_words.hex", (folder / "tx_words.hex").stat().st_size)]
 
 
+# ROW DECODING OF A CHAIN-START BLOCK
+# A normal countdown from t = 3 to t = 2 at m = 256. The first t = 2 block carries three errors in
+# column 5, more than its column component corrects, and only the row components of its pair with
+# the all-zero predecessor, one error each, can remove them.
+CHAIN_CASE_NAME = "rx_chain_start_rows"
+CHAIN_ERRORS = ((10, 5), (20, 5), (30, 5))
+
+
+def chain_plan() -> tuple[list, int]:
+    t3, t2 = mm.mode_value(256, 3), mm.mode_value(256, 2)
+    cmax3, cmax2 = mm.mode_info(t3).count_max, mm.mode_info(t2).count_max
+    steps = [Step(t3), Step(t3)] + [Step(t3, c) for c in (cmax3, 40, cmax3)]
+    steps += [Step(t3, 0, d, t2) for d in range(mm.DRAIN_FRAMES, 0, -1)]
+    first_t2 = len(steps)
+    steps.append(Step(t2, cmax2, note="first t=2 frame, chain_start, block errors at "
+                      + " ".join(f"{r}:{c}" for r, c in CHAIN_ERRORS)))
+    steps += [Step(t2, c) for c in (37, cmax2, 45, cmax2)]
+    steps += [Step(t2) for _ in range(FLUSH_FRAMES)]
+    return steps, first_t2
+
+
+def build_chain_start(out_dir, command: str) -> list:
+    name = CHAIN_CASE_NAME
+    steps, first_t2 = chain_plan()
+    line, sent, starts, _ = build_line(steps)
+    m = mm.mode_info(steps[first_t2].mode).m
+    flat = line.reshape(-1)
+    for r, c in CHAIN_ERRORS:
+        flat[starts[first_t2] + mm.HDR_W + r * m + c] ^= 1
+
+    # the column component alone must fail
+    column = np.zeros((1, 2 * m), np.uint8)
+    column[0, [r for r, _ in CHAIN_ERRORS]] = 1
+    if dm.decode(dm.syndromes(column), m, 2).ok[0]:
+        raise RuntimeError(f"{name}: the column component decodes the three errors")
+
+    res = mm.receive(flat)
+    run = dm.run(line, np.arange(len(line), dtype=np.int64), trace=True)
+    words, users, owners = run.words()
+    found = None
+    for win, log in zip(run.windows, run.logs):
+        if win.blocks[0].frame.position == starts[first_t2]:
+            found = (win, log)
+    if found is None:
+        raise RuntimeError(f"{name}: no window opens at frame {first_t2}")
+    win, log = found
+    blk = win.blocks[0]
+    rows = sorted((tg[2], tg[3]) for tg in log.toggles if tg[1] == 0 and tg[4].block == 0)
+    if (not blk.fields.chain_start or blk.pred != "zero" or rows != sorted(CHAIN_ERRORS)
+            or blk.uncorrectable or blk.output_cycle is None):
+        raise RuntimeError(f"{name}: chain-start block pred {blk.pred}, row flips {rows}, "
+                           f"marked {blk.uncorrectable}")
+    if res.counters["mode_change"] != 1 or users.any() or run.counters["uncorr"]:
+        raise RuntimeError(f"{name}: {res.counters['mode_change']} mode changes, decoder model "
+                           f"counters {run.counters}")
+    for ob, n in owners:
+        if not np.array_equal(ob.words[n], sent[starts.index(ob.block.frame.position)][n]):
+            raise RuntimeError(f"{name}: an output word differs from the sent one")
+    traffic = [i for i, s in enumerate(steps) if s.count and i >= first_t2]
+    if not np.array_equal(words[-sum(steps[i].count for i in traffic):],
+                          np.concatenate([sent[i] for i in traffic])):
+        raise RuntimeError(f"{name}: the t=2 words are not delivered")
+    notes = [f"frame {first_t2} is the first t=2 frame after the countdown and has chain_start, "
+             "so its block pairs with an all-zero predecessor",
+             f"its bits {' '.join(f'{r}:{c}' for r, c in CHAIN_ERRORS)} are inverted, three "
+             "errors in column 5, which its t=2 column component cannot correct",
+             "the row components of the chain-start pair flip all three, and the block leaves "
+             "unmarked with the words sent",
+             "the expected words come from the HD decoder model"]
+    return write_decoder_case(Path(out_dir) / name, name, steps, line, {}, run, notes, command,
+                              ["offset=0"] + switch_keys(steps, starts, [first_t2], res))
+
+
+# RELOCK INTO A SHORTER FRAME
+# The far end restarts from m = 512 into m = 256 without a drain, with the receiver at W = 7. The
+# alignment words of the short frames miss the expected positions, so the aligner declares a loss
+# on the fifth bad word and relocks at m = 256 while the old blocks still flywheel out. The blocks
+# that arrive before the window has emptied are skipped and count in CNT_LOF_FRAMES. The line is
+# over the size limit of a committed case, so build() leaves it out and its callers add it.
+RELOCK_CASE_NAME = "rx_relock_shorter"
+RELOCK_NEW_FRAMES = 64  # m = 256 frames, enough for the skipped ones and a full new window
+
+
+def relock_plan() -> tuple[list, int]:
+    long_mode, short_mode = mm.mode_value(512, 2), mm.mode_value(256, 2)
+    cmax_long, cmax_short = mm.mode_info(long_mode).count_max, mm.mode_info(short_mode).count_max
+    steps = [Step(long_mode), Step(long_mode)]
+    steps += [Step(long_mode, c) for c in (cmax_long, 150, cmax_long, 99, cmax_long)]
+    steps += [Step(long_mode), Step(long_mode)]
+    restart = len(steps)
+    for n in range(RELOCK_NEW_FRAMES):
+        steps.append(Step(short_mode, cmax_short if n % 3 else 30, restart=n == 0,
+                          note="far-end restart at m=256, no drain" if n == 0 else ""))
+    steps += [Step(short_mode) for _ in range(FLUSH_FRAMES)]
+    return steps, restart
+
+
+def build_relock(out_dir, command: str) -> list:
+    name = RELOCK_CASE_NAME
+    steps, restart = relock_plan()
+    line, sent, starts, _ = build_line(steps)
+    res = mm.receive(line.reshape(-1))
+    events = [e[0] for e in res.events if e[0] in ("sync", "loss")]
+    if events != ["sync", "loss", "sync"]:
+        raise RuntimeError(f"{name}: receive events {events}")
+    run = dm.run(line, np.arange(len(line), dtype=np.int64))
+    words, users, owners = run.words()
+    if len(run.windows) != 2 or run.windows[0].end != "loss":
+        raise RuntimeError(f"{name}: windows {[w.end for w in run.windows]}")
+    old, new = run.windows
+    relock = [e[1] for e in res.events if e[0] == "sync"][-1]
+    skipped = [f for f in run.rx.frames if f.fields is not None and f.status != "incomplete"
+               and relock <= f.position < new.blocks[0].frame.position]
+    left = max(ob.block.output_cycle for ob in run.outputs if ob.window == 0)
+    if not skipped or new.blocks[0].cycle < left:
+        raise RuntimeError(f"{name}: {len(skipped)} blocks skipped, the new window opens in cycle "
+                           f"{new.blocks[0].cycle} before the last old output in cycle {left}")
+    if not run.counters["lof_frames"]:
+        raise RuntimeError(f"{name}: no frame counts in CNT_LOF_FRAMES")
+    output = {ob.block.frame.position for ob in run.outputs}
+    old_traffic = [i for i in range(restart) if steps[i].count]
+    if any(starts[i] not in output for i in old_traffic):
+        raise RuntimeError(f"{name}: m=512 traffic frames are not all output")
+    for ob, n in owners:
+        i = starts.index(ob.block.frame.position) if ob.block.frame.position in starts else None
+        if i is not None and i < restart and (ob.block.uncorrectable
+                                              or not np.array_equal(ob.words[n], sent[i][n])):
+            raise RuntimeError(f"{name}: m=512 frame {i} is output wrong or marked")
+    after = [i for i in range(restart, len(steps)) if starts[i] >= new.blocks[0].frame.position
+             and steps[i].count]
+    if not np.array_equal(words[-sum(steps[i].count for i in after):],
+                          np.concatenate([sent[i] for i in after])) or users[-1]:
+        raise RuntimeError(f"{name}: the m=256 words of the new window are not delivered")
+    notes = [f"frame {restart} is the first after a far-end restart into m=256 without a drain",
+             f"the aligner loses frame at m=512 and relocks at m=256, and {len(skipped)} m=256 "
+             f"blocks arrive before the last old block leaves in cycle {left}, so they are "
+             f"skipped, and CNT_LOF_FRAMES counts the {run.counters['lof_frames']} flywheel "
+             "periods of the old length without a block",
+             "every m=512 traffic block is output unmarked with the words sent, and the new "
+             f"window opens with the block of frame {starts.index(new.blocks[0].frame.position)}",
+             "the blocks read at m=512 positions after the restart carry header errors and leave "
+             "marked",
+             "the expected words come from the HD decoder model"]
+    return write_decoder_case(Path(out_dir) / name, name, steps, line, {}, run, notes, command,
+                              ["offset=0"])
+
+
 # CASE FILES
 def build(out_dir, command: str | None = None) -> list:
     """Write the case folders under out_dir and return (path, size) of each file."""
@@ -729,7 +876,8 @@ def build(out_dir, command: str | None = None) -> list:
         + build_rise(out_dir, command) + build_split(out_dir, command) \
         + build_split_noisy(out_dir, command) \
         + build_noisy(out_dir, command) + build_restart(out_dir, command) \
-        + build_restart(out_dir, command, first_decoded=True)
+        + build_restart(out_dir, command, first_decoded=True) \
+        + build_chain_start(out_dir, command)
 
 
 def main(argv=None) -> int:
@@ -738,7 +886,7 @@ def main(argv=None) -> int:
     args = ap.parse_args(argv)
     command = " ".join(["python3", "dv/model/gen_mode_cases.py"]
                        + (argv if argv is not None else sys.argv[1:]))
-    for path, size in build(args.out, command):
+    for path, size in build(args.out, command) + build_relock(args.out, command):
         print(f"{path} {size} bytes")
     return 0
 

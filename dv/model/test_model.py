@@ -690,6 +690,23 @@ def test_mode_lost_countdown_case(tmp_path):
     assert valid.all() and np.array_equal(mm.receive(line.reshape(-1)).expected()[0], words)
 
 
+def test_relock_shorter_case(tmp_path):
+    gen_mode_cases.build_relock(tmp_path, "selftest")
+    keys = check_tx.read_test_txt(tmp_path / gen_mode_cases.RELOCK_CASE_NAME / "case.txt")
+    assert keys["expect_cnt_lof"] == "1" and keys["expect_rx_mode"] == "0x00"
+    assert int(keys["expect_words"]) < int(keys["tx_words"])
+    text = (tmp_path / gen_mode_cases.RELOCK_CASE_NAME / "case.txt").read_text()
+    assert "are skipped, and CNT_LOF_FRAMES counts" in text
+
+
+def test_header_prediction_case(tmp_path):
+    case = gen_cases.case_hdr_predict()
+    gen_cases.write_case(case, tmp_path / case.name, "selftest")
+    keys = check_tx.read_test_txt(tmp_path / case.name / "case.txt")
+    assert keys["expect_cnt_hdr_err"] == "1" and keys["expect_cnt_uncorr"] == "2"
+    assert keys["expect_words"] == keys["tx_words"]
+
+
 def test_hunt_resumes_with_the_next_word():
     longest = mm.FRAME_LENGTHS[-1]
     bits = np.zeros(longest + 4000, np.uint8)

@@ -348,6 +348,10 @@ module tb_msn_fec_hd
       fork
         test_prbs_e2e();
       join
+      "rx_mode_loop":
+      fork
+        test_rx_mode_loop(error_rate);
+      join
       "rx_case": begin
         if (!$value$plusargs("case=%s", case_name)) $fatal(1, "rx_case needs +case=NAME");
         fork

@@ -900,3 +900,117 @@ task automatic test_rx_case(string name);
   result("unchecked", unchecked);
   finish_tx();
 endtask
+
+// TEST: RX_MODE_LOOP
+// The transmitter changes mode under traffic with a drain, and the line is looped back. The
+// receiver must take the new mode from the agreeing countdown headers and change its frame length
+// without a loss, while the client is held by tready for at most the drain. The decoder model
+// checks every word, mark and counter from the dump.
+task automatic mode_loop_wait(int frames, longint learn_cycles, ref longint next_read);
+  int target;
+  target = monitor.segment_frames + frames;
+  while (monitor.segment_frames < target) begin
+    if (now() >= next_read) begin
+      rx_latency_read();
+      next_read = now() + longint'(LATENCY_READ_SPACING * frame_cycles(monitor.last_frame.mode));
+    end
+    rx_mode_poll(learn_cycles);
+  end
+endtask
+
+task automatic test_rx_mode_loop(real error_rate);
+  mode_t                  next_mode;
+  string                  mode_text;
+  logic            [31:0] status;
+  longint                 learn_cycles;
+  longint                 next_read;
+  longint                 first_edge;
+  longint                 decision_edge;
+  longint                 bound;
+  longint unsigned        rx_frames;
+  int                     first;
+  int                     frames;
+
+  if (!$value$plusargs("next_mode=%s", mode_text)) $fatal(1, "rx_mode_loop needs +next_mode=MODE");
+  if (mode_text.substr(0, 1) == "0x") mode_text = mode_text.substr(2, mode_text.len() - 1);
+  next_mode = mode_t'(6'(mode_text.atohex()));
+  if (next_mode.code != CODE_HD || !mode_valid(next_mode) || next_mode == test_mode)
+    $fatal(1, "+next_mode=%s is not another HD mode", mode_text);
+  if (!rx_dump.enabled) $fatal(1, "rx_mode_loop needs +rx_dump, the model checks the output");
+  if (!$value$plusargs("frames=%d", frames)) frames = 16;
+  rx_loopback_start(0, 0, error_rate);
+  if (rx_dump.model_only) sink.check = SINK_NONE;
+  learn_cycles = frames_to_cycles(1.0, test_mode);
+  next_read = now();
+  mode_loop_wait(frames, learn_cycles, next_read);
+
+  // drain and first frame of the new mode
+  tx_commit(next_mode, 1'b0, 32'h0);
+  while (!(monitor.have_last && monitor.last_frame.mode == next_mode)) begin
+    if (now() >= next_read) begin
+      rx_latency_read();
+      next_read = now() + longint'(LATENCY_READ_SPACING * frame_cycles(test_mode));
+    end
+    rx_mode_poll(learn_cycles);
+  end
+  first = monitor.frames.size() - 1;
+  if (!monitor.frames[first].chain_start || monitor.frames[first-1].drain != 1)
+    $fatal(1, "first frame of mode 0x%02h without chain_start or drain 1 before it", next_mode);
+  mode_loop_wait(frames, learn_cycles, next_read);
+  rx_wait_delivered();
+  if (rx_dump.model_only) mode_loop_wait(WINDOW_MAX + 2, learn_cycles, next_read);
+  rx_latency_read();
+
+  // one switch, between the first new header and the header decision of the frame after it
+  first_edge = rx_taken_edge(monitor.frames[first].start_bit);
+  decision_edge = rx_taken_edge(monitor.frames[first+1].start_bit + longint'(HDR_W) - 1) +
+      HEADER_DECISION_CYCLES;
+  foreach (switch_by[i])
+    $display(
+        "rx_mode_loop: RX_MODE_CHANGE %0d set between edges %0d and %0d, RX_MODE 0x%02h",
+        i,
+        switch_after[i],
+        switch_by[i],
+        switch_mode[i]
+    );
+  $display("rx_mode_loop: first frame of mode 0x%02h at edge %0d, next header decision at %0d",
+           next_mode, first_edge, decision_edge);
+  if (switch_by.size() != 1 || switch_mode[0] != 6'(next_mode))
+    $fatal(
+        1, "%0d switches of the receive mode, expected one to 0x%02h", switch_by.size(), next_mode
+    );
+  if (switch_by[0] <= first_edge || switch_after[0] >= decision_edge)
+    $fatal(
+        1,
+        "RX_MODE_CHANGE set between edges %0d and %0d, outside %0d to %0d",
+        switch_after[0],
+        switch_by[0],
+        first_edge,
+        decision_edge
+    );
+  reg_read(REG_STATUS, status);
+  if (status[STATUS_RX_STATE_LSB+:2] != ALIGN_SYNC || !status[STATUS_RX_MODE_VALID] ||
+      status[STATUS_RX_MODE_LSB+:6] != 6'(next_mode))
+    $fatal(1, "STATUS 0x%08h after the change to mode 0x%02h", status, next_mode);
+
+  // client held for the drain at most, nothing lost on the line
+  bound = longint'(real'(DRAIN_FRAMES) * frame_cycles(test_mode) + frame_cycles(next_mode)) +
+      DRAIN_MARGIN;
+  $display("rx_mode_loop: tready low %0d cycles, longest %0d (bound %0d)", client.ready_low_cycles,
+           client.ready_low_run_max, bound);
+  if (client.ready_low_run_max > bound)
+    $fatal(1, "client held for %0d cycles, more than %0d", client.ready_low_run_max, bound);
+  if (line.underruns != 0) $fatal(1, "%0d line underrun cycles", line.underruns);
+  snapshot();
+  expect_counter(CNT_RX_WORDS, longint'(sink.received));
+  expect_counter(CNT_LOF, 0);
+  read_counter(CNT_RX_FRAMES, rx_frames);
+  if (!rx_dump.model_only && (sink.user_words != 0 || sink.skipped != 0))
+    $fatal(1, "%0d tuser words, %0d words lost", sink.user_words, sink.skipped);
+  $display("rx_mode_loop %s to %s: %0d words delivered, %0d blocks, %0d line errors", mode_name(
+           test_mode), mode_name(next_mode), sink.received, rx_frames, receiver.errors_injected);
+  result("rx_words", $sformatf("%0d", sink.received));
+  result("tready_low_longest", $sformatf("%0d", client.ready_low_run_max));
+  result("latency_reads", $sformatf("%0d", latency_reads));
+  finish_tx();
+endtask
