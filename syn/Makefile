@@ -167,7 +167,8 @@ synth: $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(UNITS))) \
 
 # OpenSTA reads no parameters, so the ones Yosys writes on black box instances are removed.
 $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(ALL_UNITS))): $(WORK)/%/timing.rpt: \
-  $(RTL_FILES) config.mk constraint.sdc sta.tcl port_model.tcl $$(SYNTH_FILES_$$*) \
+  $(RTL_FILES) config.mk constraint.sdc sta.tcl $$(if $$(filter $$*,$$(PORT_MODELS)),port_model.tcl) \
+  $$(SYNTH_FILES_$$*) \
   $$(foreach box,$$(BLACKBOXES_$$*),$$(call box_report,$$(box)))
 	mkdir -p $(WORK)/$*
 	cd $(WORK)/$* && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PROJECT_ROOT)/syn/config.mk \

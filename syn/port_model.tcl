@@ -3,10 +3,6 @@ set scene [sta::cmd_scene]
 set input_limit [expr { $clk_period - $input_max }]
 set output_limit [expr { $clk_period - $io_max }]
 
-# Inputs with a path to an output would need a combinational arc, which this model lacks.
-if { [llength [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs]]] > 0 } {
-  error "$model_name has a path from an input to an output"
-}
 
 proc model_value { value } {
   return [format %.3f $value]
@@ -33,12 +29,63 @@ proc model_cap { port } {
 # equal the arcs of write_timing_model, which times every input on its own and did not finish
 # on a store group. Hold arcs are not written.
 set loads {1.44 2.88 5.76 11.52 23.04 46.08 92.16}
+
+# COMBINATIONAL ARCS
+# An input with a path to an output gets a combinational arc with the worst delay to that
+# output at each load of the table. The budget above has removed the input delays, so the
+# arrival at the output is the delay of the path alone. The clock arcs of these outputs are
+# then read from the clock alone, and the setup arcs of these inputs from the registers alone.
+set comb_arcs [dict create]
+set comb_outputs {}
+set comb_inputs {}
+foreach path_end [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] \
+    -group_path_count 100000 -endpoint_path_count 1] {
+  lappend comb_outputs [get_full_name [$path_end pin]]
+}
+foreach output $comb_outputs {
+  foreach start [get_fanin -to [get_ports $output] -startpoints_only -flat] {
+    set port [get_ports -quiet [get_full_name $start]]
+    if { $port eq "" || [get_full_name $port] eq "i_clk" } {
+      continue
+    }
+    set values {}
+    foreach load $loads {
+      set_load $load [get_ports $output]
+      set path_end [lindex [find_timing_paths -from $port -to [get_ports $output]] 0]
+      if { $path_end ne "" } {
+        lappend values [expr { [$path_end data_arrival_time] * 1e12 }] \
+          [get_property [get_ports $output] slew_max_rise] [get_property [get_ports $output] slew_max_fall]
+      }
+    }
+    if { [llength $values] == 3 * [llength $loads] } {
+      dict set comb_arcs $output [get_full_name $port] $values
+      lappend comb_inputs [get_full_name $port]
+    }
+    set_load 0 [get_ports $output]
+  }
+}
+
+# Worst slack in picoseconds of the paths selected by the arguments, empty if there is none.
+proc path_slack { args } {
+  set path_end [lindex [find_timing_paths {*}$args] 0]
+  if { $path_end eq "" } {
+    return ""
+  }
+  return [expr { [$path_end slack] * 1e12 }]
+}
+
 set output_arcs [dict create]
 foreach load $loads {
   set_load $load [all_outputs]
   foreach port [all_outputs] {
-    dict lappend output_arcs [get_full_name $port] [list \
-      [get_property $port slack_max_rise] [get_property $port slack_max_fall] \
+    if { [get_full_name $port] in $comb_outputs } {
+      set rise [path_slack -from [get_clocks core_clock] -rise_to $port]
+      set fall [path_slack -from [get_clocks core_clock] -fall_to $port]
+    } else {
+      set rise [get_property $port slack_max_rise]
+      set fall [get_property $port slack_max_fall]
+    }
+    dict lappend output_arcs [get_full_name $port] [list $rise $fall \
       [get_property $port slew_max_rise] [get_property $port slew_max_fall]]
   }
 }
@@ -69,6 +116,26 @@ foreach port [get_ports *] {
   }
 }
 
+# The arcs of one input are a flat list of (delay, rise slew, fall slew) per load.
+proc comb_timing { related values indent } {
+  set delays {}
+  set rise_slews {}
+  set fall_slews {}
+  foreach {delay rise fall} $values {
+    lappend delays [format %.3f $delay]
+    lappend rise_slews [format %.3f $rise]
+    lappend fall_slews [format %.3f $fall]
+  }
+  set text "${indent}  timing() {\n${indent}    related_pin : \"$related\";\n"
+  append text "${indent}    timing_sense : non_unate;\n${indent}    timing_type : combinational;\n"
+  append text "${indent}    cell_rise(load_table) { values(\"[join $delays {, }]\"); }\n"
+  append text "${indent}    cell_fall(load_table) { values(\"[join $delays {, }]\"); }\n"
+  append text "${indent}    rise_transition(load_table) { values(\"[join $rise_slews {, }]\"); }\n"
+  append text "${indent}    fall_transition(load_table) { values(\"[join $fall_slews {, }]\"); }\n"
+  append text "${indent}  }\n"
+  return $text
+}
+
 proc pin_group { port indent } {
   global input_limit output_limit
   set name [get_full_name $port]
@@ -79,8 +146,14 @@ proc pin_group { port indent } {
     if { $name eq "i_clk" } {
       append text "${indent}  clock : true;\n"
     } else {
-      set rise [get_property $port slack_max_rise]
-      set fall [get_property $port slack_max_fall]
+      global comb_inputs
+      if { $name in $comb_inputs } {
+        set rise [path_slack -rise_from $port -to [all_registers -data_pins]]
+        set fall [path_slack -fall_from $port -to [all_registers -data_pins]]
+      } else {
+        set rise [get_property $port slack_max_rise]
+        set fall [get_property $port slack_max_fall]
+      }
       if { [has_path $rise $fall] } {
         append text "${indent}  timing() {\n${indent}    related_pin : \"i_clk\";\n"
         append text "${indent}    timing_type : setup_rising;\n"
@@ -100,6 +173,12 @@ proc pin_group { port indent } {
       append text "${indent}    [arc_table rise_transition $points 2]\n"
       append text "${indent}    [arc_table fall_transition $points 3]\n"
       append text "${indent}  }\n"
+    }
+    global comb_arcs
+    if { [dict exists $comb_arcs $name] } {
+      dict for {related points} [dict get $comb_arcs $name] {
+        append text [comb_timing $related $points $indent]
+      }
     }
   }
   append text "${indent}}\n"
