@@ -92,8 +92,14 @@ module msn_rx_egress_fifo
     end
   end
 
+  // The flag is reset so that the client output is known from reset on. The word is not.
   always_ff @(posedge i_clk) begin
-    if (read_pending_r) {o_tuser, o_data} <= bank_read_data[read_bank_r];
+    if (!i_rst_n) o_tuser <= 1'b0;
+    else if (read_pending_r) o_tuser <= bank_read_data[read_bank_r][CLIENT_W];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_pending_r) o_data <= bank_read_data[read_bank_r][CLIENT_W-1:0];
   end
 
   // ASSERTIONS
