@@ -62,7 +62,7 @@ SD_ONLY_TESTS := tb_msn_sd_decoder
 SD_DECODER_SEEDS := 1 2 3
 UNIT_TESTS := $(filter-out $(SD_UNIT_TESTS) $(SD_ONLY_TESTS),$(basename $(notdir $(wildcard dv/tb/unit/tb_*.sv))))
 
-.PHONY: conflict-rules all lint elab test unit top test-dec-full lint-sd elab-sd test-sd top-sd regs-header longrun model mutants mutants-draw synth pnr clean formal
+.PHONY: conflict-rules all lint elab test unit top test-dec-full lint-sd elab-sd test-sd top-sd regs-header longrun model mutants mutants-draw synth pnr gls clean formal
 
 all: lint test elab
 
@@ -288,6 +288,10 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr
+
+# Reset check of the synthesized unit netlists from X in Icarus (syn/Makefile)
+gls:
+	$(MAKE) -C syn gls
 
 clean:
 	rm -rf $(BUILD)

@@ -238,3 +238,22 @@ pnr-report-%:
 	  run 2>&1 | grep "^PNR $* " > $(WORK)/$*/pnr.rpt.tmp; \
 	  status=$$?; cat $(WORK)/$*/pnr.rpt.tmp; [ $$status = 0 ] && ! grep -q FAILED $(WORK)/$*/pnr.rpt.tmp
 	mv $(WORK)/$*/pnr.rpt.tmp $(WORK)/$*/pnr.rpt
+
+# GATE-LEVEL RESET CHECK
+# Each unit netlist in WORK starts from X in Icarus, with the netlists of its black boxes linked, and
+# its control outputs must be known in every one of the 16 cycles after a one-cycle reset. The check
+# also expects a netlist of each unit in GLS_UNITS. Icarus takes about 10.5 kB per cell to compile a
+# netlist, so a unit larger than GLS_MAX_CELLS with its black boxes does not fit in GLS_MEMORY_MB and
+# is listed as not run, which fails the target.
+GLS_UNITS ?= $(if $(filter 1,$(BUILD_SD)),$(SD_TOP_BOXES),$(sort $(UNITS) $(HD_TOP_BOXES)))
+GLS_OUT ?= $(PROJECT_ROOT)/build/$(if $(filter 1,$(BUILD_SD)),gls_sd,gls)
+GLS_MAX_CELLS ?= 270000
+GLS_MEMORY_MB ?= 3000
+GLS_ONLY ?=
+
+.PHONY: gls
+gls:
+	python3 $(PROJECT_ROOT)/dv/tb/gls/run_gls.py --work $(WORK) --out $(GLS_OUT) --units "$(GLS_UNITS)" \
+	  --only "$(GLS_ONLY)" --max-cells $(GLS_MAX_CELLS) --memory-mb $(GLS_MEMORY_MB) \
+	  $(foreach unit,$(sort $(ALL_UNITS) $(TOPS) msn_hd_decoder), \
+	    $(if $(BLACKBOXES_$(unit)),--boxes "$(unit)=$(BLACKBOXES_$(unit))"))
