@@ -40,7 +40,31 @@ Tests not run or not in CI
   ``rx_chain_start_rows`` and ``rx_relock_shorter``) are not written yet
   (test plan, Planned tests), and no test loops back a change of m (design
   review, DR-7).
-* The gate-level test of a synthesized netlist has not been run.
+* No top-level test has run on a synthesized netlist. The whole HD and SD
+  tops have not been synthesized, and each is several million cells (the HD
+  window 3,352,282, the engine array 3,130,746, the SD decoder 6,228,911),
+  where Icarus holds about 270,000 cells in 3 GB.
+* ``make gls`` checks the reset from X unit by unit and not at the top. It
+  holds the inputs idle, applies a one-cycle ``i_rst_n`` at the unit's own
+  port and looks at the 16 cycles after the release, so a reset under traffic
+  and the reset flops that the decoder adds for its large units are not
+  checked at gate level. Units above 270,000 cells with their black boxes do
+  not fit Icarus in 3 GB and are not run: the HD engine array (3,130,746
+  cells), the syndrome store (6,245,466), its group (619,238) and commit unit
+  (544,692), the window plane (622,634) and band (1,290,115), the SD engine
+  (340,151), the SD buffers (645,465) and the SD decoder (6,229,591). The HD
+  encoder (802,896 cells at synthesis), the window output unit, the whole
+  window, the HD decoder and both tops had no netlist in the runs and are
+  larger than the limit. The SD engine stages, the conflict record and the
+  window bank and band row have no control output, so their runs only show
+  that the netlist loads and simulates.
+* ``make gls`` fails on the HD egress. ``o_rx_tuser`` is X from the release
+  of ``i_rst_n`` until the first client word, because the egress FIFO keeps
+  it in the output register of the word (``{o_tuser, o_data}`` in
+  ``msn_rx_egress_fifo``), which has no reset and loads only on a read. The
+  specification does not say that the flag counts only while
+  ``o_rx_tvalid`` is high, so either it must say so or the flag must be
+  reset. The SD egress uses the same FIFO and had no netlist in the SD run.
 * ``make test`` is also the coverage run, and the coverage figures are those
   of the README. The lines and branches left unhit in the coverage runs so far
   are in ``msn_hd_window_out`` (the case items of ``first_beat_lead``,

@@ -100,6 +100,8 @@ these with their reasons, and every other open point, waiver and weakness.
   header, or that of the next block of its pair, failed to decode.
 - The SD scale factors are tuned on a small number of blocks and are not
   checked against a published curve.
+- `o_rx_tuser` is X after reset until the first client word leaves, so the
+  egress fails `make gls`. No top-level test has run on a synthesized netlist.
 
 ## Running
 
@@ -123,6 +125,7 @@ eqy with yices and Bitwuzla, and Python 3.11 with NumPy, galois and pytest.
 | `make formal` | SymbiYosys proofs of the syndrome store, the transmit ingress, the egress FIFO, the beat queue, the latency block queue and the beat slice at small sizes, and the same properties as assertions in Verilator |
 | `make synth` | ASAP7 synthesis and timing of each unit (outside CI), with large units by name in `UNITS` |
 | `make pnr` | ASAP7 layout of the blocks in `BLOCKS` of `syn/Makefile` (outside CI), one with `make pnr BLOCKS=<block>` |
+| `make gls` | reset check of every unit netlist of `make synth` from X in Icarus (outside CI), `BUILD_SD=1` for the SD netlists |
 
 The HD top-level testbench builds with 64 engines, and the HD and SD
 testbenches verilate their decoder engine once as a hierarchical block. The
@@ -337,3 +340,83 @@ routing needs more memory than a layout could have beside the other work on
 the machine. The conflict record,
 the SD engine and every larger unit do not fit a layout on this machine
 (known issues, Synthesis and layout).
+
+## Gate-level reset check
+
+`make gls` simulates each unit netlist that `make synth` left in its work
+folder (`build/syn`, or `build/syn_sd` with `BUILD_SD=1`) in Icarus, with the
+ASAP7 cell models, the netlists of its black boxes linked, and a model of
+`fakeregfile_128x64` at the pins of its Liberty view (`dv/tb/gls/`). Every
+flop and macro word starts X. The inputs are held at 0 and the ready inputs at
+1, the clock runs, and `i_rst_n` is low for one cycle, because the
+specification gives no minimum reset length. Every control output must then be
+0 or 1 in each of the 16 cycles after the release. Control outputs are all
+outputs except the payload and the fields that a valid qualifies, which
+`dv/tb/gls/run_gls.py` lists per unit. The line of a unit also names the data
+outputs that were still X. A unit of `GLS_UNITS` without a netlist, a netlist
+that does not compile or simulate, and a unit over `GLS_MAX_CELLS` fail the
+target.
+
+Icarus needs about 10.5 kB per cell to compile a netlist, more than it needs
+to run it, and the SD deframer (263,811 cells) peaked at 2.76 GB. Units above
+270,000 cells, black boxes included, do not fit in 3 GB and are not run.
+
+Cells are standard cells and macros, black boxes included. Time is compile and
+simulation, on a machine shared with two syntheses.
+
+| Unit | Build | Cells | Result | Time (s) | Peak memory (MB) | Make target |
+|---|---|---:|---|---:|---:|---|
+| `msn_regs` | HD | 3,470 | pass | 1 | 53 | `make gls` |
+| `msn_perf_mon` | HD | 10,245 | pass | 4 | 121 | `make gls` |
+| `msn_tx_ingress` | HD | 104,587 | pass | 48 | 1,056 | `make gls` |
+| `msn_frame_builder` | HD | 192,144 | pass | 107 | 1,967 | `make gls` |
+| `msn_hd_encoder` | HD | 802,896 | not run, no netlist yet and too large | | | `make gls` |
+| `msn_tx_gearbox` | HD | 93,175 | pass | 24 | 1,007 | `make gls` |
+| `msn_rx_aligner` | HD | 123,592 | pass | 36 | 1,218 | `make gls` |
+| `msn_rx_deframer` | HD | 130,118 | pass | 50 | 1,389 | `make gls` |
+| `msn_rx_egress` | HD | 143,563 | fail, `o_rx_tuser` X | 45 | 1,463 | `make gls` |
+| `msn_rx_latency` | HD | 1,128 | pass | 1 | 31 | `make gls` |
+| `msn_prbs_checker` | HD | 11,839 | pass | 4 | 159 | `make gls` |
+| `msn_hd_scheduler` | HD | 6,470 | pass | 2 | 84 | `make gls` |
+| `msn_hd_engine` | HD | 25,591 | pass | 10 | 274 | `make gls` |
+| `msn_hd_conflict_record` | HD | 83,818 | pass, no control output | 40 | 856 | `make gls` |
+| `msn_hd_engine_array` | HD | 3,130,746 | not run, too large | | | `make gls` |
+| `msn_hd_synd_group` | HD | 619,238 | not run, too large | | | `make gls` |
+| `msn_hd_synd_commit` | HD | 544,692 | not run, too large | | | `make gls` |
+| `msn_hd_syndrome_store` | HD | 6,245,466 | not run, too large | | | `make gls` |
+| `msn_hd_window_bank` | HD | 608 | pass, no control output | 1 | 27 | `make gls` |
+| `msn_hd_window_band_row` | HD | 20,153 | pass, no control output | 6 | 213 | `make gls` |
+| `msn_hd_window_plane` | HD | 622,634 | not run, too large | | | `make gls` |
+| `msn_hd_window_band` | HD | 1,290,115 | not run, too large | | | `make gls` |
+| `msn_regs` | SD | 3,096 | pass | 1 | 51 | `make gls BUILD_SD=1` |
+| `msn_perf_mon` | SD | 10,245 | pass | 3 | 121 | `make gls BUILD_SD=1` |
+| `msn_tx_ingress` | SD | 104,587 | pass | 40 | 1,056 | `make gls BUILD_SD=1` |
+| `msn_frame_builder` | SD | 192,145 | pass | 86 | 1,968 | `make gls BUILD_SD=1` |
+| `msn_sd_encoder` | SD | 104,618 | pass | 39 | 1,141 | `make gls BUILD_SD=1` |
+| `msn_tx_gearbox` | SD | 71,234 | pass | 18 | 767 | `make gls BUILD_SD=1` |
+| `msn_rx_aligner` | SD | 40,171 | pass | 13 | 444 | `make gls BUILD_SD=1` |
+| `msn_rx_deframer` | SD | 263,811 | pass | 129 | 2,763 | `make gls BUILD_SD=1` |
+| `msn_sd_eng_select` | SD | 33,810 | pass, no control output | 9 | 375 | `make gls BUILD_SD=1` |
+| `msn_sd_eng_syndrome` | SD | 6,228 | pass, no control output | 2 | 87 | `make gls BUILD_SD=1` |
+| `msn_sd_eng_algebra` | SD | 1,715 | pass, no control output | 1 | 37 | `make gls BUILD_SD=1` |
+| `msn_sd_eng_metric` | SD | 42,552 | pass, no control output | 17 | 466 | `make gls BUILD_SD=1` |
+| `msn_sd_eng_extrinsic` | SD | 172,316 | pass, no control output | 70 | 1,727 | `make gls BUILD_SD=1` |
+| `msn_sd_engine` | SD | 340,151 | not run, too large | | | `make gls BUILD_SD=1` |
+| `msn_sd_dec_buffers` | SD | 645,465 | not run, too large | | | `make gls BUILD_SD=1` |
+| `msn_sd_dec_output` | SD | 140,103 | pass | 64 | 1,545 | `make gls BUILD_SD=1` |
+| `msn_rx_latency` | SD | 1,143 | pass | 1 | 31 | `make gls BUILD_SD=1` |
+| `msn_prbs_checker` | SD | 11,839 | pass | 4 | 159 | `make gls BUILD_SD=1` |
+| `msn_sd_decoder` | SD | 6,229,591 | not run, too large | | | `make gls BUILD_SD=1` |
+
+- The egress fails in the HD build. `o_rx_tuser` is X from the release until
+  the first client word, because it leaves the FIFO from the same output
+  register as the word (`{o_tuser, o_data}` in `msn_rx_egress_fifo`), which
+  has no reset and loads only on a read. In the netlist it is the enable flop
+  `o_tuser$_DFFE_PP_`, whose hold path feeds its own X back. The
+  specification does not say that the flag counts only with `o_rx_tvalid`, so
+  the check treats it as a control output.
+- The window output unit (290,540 cells), the whole window, the HD decoder and
+  both tops had no netlist in these runs, and each is larger than the limit.
+  The HD encoder row gives its cell count from `make synth`.
+- The netlists of each run came from `make synth` of this RTL, in the work
+  folders of two synthesis runs and of a run of the smaller units alone.
