@@ -58,13 +58,13 @@ Tests not run or not in CI
   larger than the limit. The SD engine stages, the conflict record and the
   window bank and band row have no control output, so their runs only show
   that the netlist loads and simulates.
-* ``make gls`` fails on the HD egress. ``o_rx_tuser`` is X from the release
+* ``make gls`` fails on the egress of both builds. ``o_rx_tuser`` is X from the release
   of ``i_rst_n`` until the first client word, because the egress FIFO keeps
   it in the output register of the word (``{o_tuser, o_data}`` in
   ``msn_rx_egress_fifo``), which has no reset and loads only on a read. The
   specification does not say that the flag counts only while
   ``o_rx_tvalid`` is high, so either it must say so or the flag must be
-  reset. The SD egress uses the same FIFO and had no netlist in the SD run.
+  reset.
 * ``make test`` is also the coverage run, and the coverage figures are those
   of the README. The lines and branches left unhit in the coverage runs so far
   are in ``msn_hd_window_out`` (the case items of ``first_beat_lead``,

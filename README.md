@@ -359,7 +359,9 @@ target.
 
 Icarus needs about 10.5 kB per cell to compile a netlist, more than it needs
 to run it, and the SD deframer (263,811 cells) peaked at 2.76 GB. Units above
-270,000 cells, black boxes included, do not fit in 3 GB and are not run.
+270,000 cells, black boxes included, do not fit in 3 GB and are not run. Each
+top is several million cells, so no top-level test has run on a synthesized
+netlist.
 
 Cells are standard cells and macros, black boxes included. Time is compile and
 simulation, on a machine shared with two syntheses.
@@ -404,11 +406,12 @@ simulation, on a machine shared with two syntheses.
 | `msn_sd_engine` | SD | 340,151 | not run, too large | | | `make gls BUILD_SD=1` |
 | `msn_sd_dec_buffers` | SD | 645,465 | not run, too large | | | `make gls BUILD_SD=1` |
 | `msn_sd_dec_output` | SD | 140,103 | pass | 64 | 1,545 | `make gls BUILD_SD=1` |
+| `msn_rx_egress` | SD | 115,145 | fail, `o_rx_tuser` X | 40 | 1,181 | `make gls BUILD_SD=1` |
 | `msn_rx_latency` | SD | 1,143 | pass | 1 | 31 | `make gls BUILD_SD=1` |
 | `msn_prbs_checker` | SD | 11,839 | pass | 4 | 159 | `make gls BUILD_SD=1` |
 | `msn_sd_decoder` | SD | 6,229,591 | not run, too large | | | `make gls BUILD_SD=1` |
 
-- The egress fails in the HD build. `o_rx_tuser` is X from the release until
+- The egress fails in both builds. `o_rx_tuser` is X from the release until
   the first client word, because it leaves the FIFO from the same output
   register as the word (`{o_tuser, o_data}` in `msn_rx_egress_fifo`), which
   has no reset and loads only on a read. In the netlist it is the enable flop
