@@ -427,10 +427,13 @@ plan says which targets run outside CI.
        store and window and each SD engine from a flop of its own in the
        decoder, so the register block drives only these flops and the
        smaller units, and each large fan-out has a full cycle. No cycle
-       count of the specification changed. The builder's ``i_head_valid``
-       to ``o_pop`` path into the ingress queue remains, and the tops are
-       still to be timed from the unit netlists and their timing models.
+       count of the specification changed. Each top is timed from its
+       own netlist with every unit linked as its timing model, and port
+       models carry combinational arcs, so the builder's ``i_head_valid`` to
+       ``o_pop`` path and the decoder's reset and frame start paths to its
+       counter outputs are timed end to end.
      - ``tx_*``, ``rx_srst``, ``rx_rate_*`` and the SD rate, transmit reset
-       and commit tests, ``make formal`` (beat slice). The paths between
-       units are not covered, because ``make synth`` times each unit alone
-       (known issues, Synthesis and layout).
+       and commit tests, ``make formal`` (beat slice). ``make synth
+       BUILD_SD=1 UNITS=msn_fec_sd``: no failing path, 978 ps on the worst
+       path between units (``o_pop`` into the ingress queue). The HD top
+       has not been timed (known issues, Synthesis and layout).

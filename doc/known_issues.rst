@@ -42,7 +42,7 @@ Tests not run or not in CI
   test plan.
 * No top-level test has run on a synthesized netlist. The whole HD and SD
   tops have not been synthesized, and each is several million cells (the HD
-  window 3,352,282, the engine array 3,130,746, the SD decoder 6,228,911),
+  window 3,352,282, the engine array 3,130,746, the SD decoder 6,228,951),
   where Icarus holds about 270,000 cells in 3 GB.
 * ``make gls`` checks the reset from X unit by unit and not at the top. It
   holds the inputs idle, applies a one-cycle ``i_rst_n`` at the unit's own
@@ -88,16 +88,16 @@ Proofs
 Synthesis and layout
 --------------------
 
-* Every unit is synthesized and timed on its own, with 30% of the period as
-  the budget of each input and output. The paths between units have not been
-  timed with their real drivers and loads. The full tops are not synthesized
-  or timed as one, because the HD build is several million cells: the whole
-  window has 3,352,282 cells and the engine array 3,130,746 (SD decoder
-  6,228,911). The frame builder's ``i_head_valid`` to ``o_pop`` path into
-  the ingress queue, which passes two units combinationally, is therefore
-  untimed. The encoder and builder outputs now end in ready slices, and the
-  large receive units take their reset from flops of their own in the
-  decoder (design review, R6-3), but these are checked only unit by unit.
+* The HD top has not been timed as one. Its run (``make synth
+  UNITS=msn_fec_hd``) needs the window chain, the scheduler and the decoder
+  model, and did not finish in the time the last session left it. The paths
+  between HD units are therefore checked only against the 30% port budget of
+  each unit. The SD top is timed from its unit models and has no failing
+  path (README, Top level), which covers the SD side of the shared units
+  (ingress, frame builder, gearbox, aligner, deframer, egress).
+* Port models (``syn/port_model.tcl``) carry setup and clock arcs and the
+  combinational arcs of a unit, but no hold arcs, so hold between a decoder
+  and its neighbours is not checked before layout.
 * All ``make synth`` figures are before placement. Clocks are ideal and the
   ASAP7 libraries have no wire load model, so only pin loads count. The
   encoder stall enable reaches 59,017 flops with 839 ps of slack, and the

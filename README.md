@@ -86,12 +86,9 @@ The points a user must know are listed below. `doc/known_issues.rst` gives
 these with their reasons, and every other open point, waiver and weakness.
 
 - Timing closure is not complete. Every unit, the whole syndrome store
-  included, meets 450 MHz before placement, but the tops have no timing
-  figure yet.
-- Every unit is synthesized and timed on its own before placement, with 30%
-  of the period as the budget of each port. The full tops are neither
-  synthesized nor timed as one, so the paths between units have not been timed
-  with their real drivers and loads.
+  included, meets 450 MHz before placement, and so does the SD top with every
+  path between its units, but the HD top has no timing figure yet, so the
+  paths between the HD units are timed only with port budgets.
 - Only blocks of the `make pnr` list are laid out, and the layout table
   gives those that have been. The large units and the full tops do not fit in
   the memory of the build machine.
@@ -294,15 +291,44 @@ below. Every SD unit meets 450 MHz before placement.
 | `msn_sd_engine` | the five stages, `msn_sd_eng_algebra` (model) | 340,151 | 31,343 | 0 | 667 | `i_half` to `soft_r` | 18 | 938 |
 | `msn_sd_dec_buffers` | none | 644,953 | 39,822 | 512 | 1,259 | `i_write_ext` to macro write data | 6 | 1,468 |
 | `msn_sd_dec_output` | none | 139,975 | 11,739 | 128 | 844 | `i_decision` to `u_check.row_bad_r` | 14 | 1,156 |
-| `msn_sd_decoder` | `msn_sd_engine` (model), `msn_sd_dec_buffers`, `msn_sd_dec_output` | 6,228,911 | 553,517 | 640 | 576 | `i_srst` to `o_lof_frame` | 8 | 1,143 |
+| `msn_sd_decoder` | `msn_sd_engine` (model), `msn_sd_dec_buffers`, `msn_sd_dec_output` | 6,228,951 | 553,534 | 640 | 567 | `i_srst` to `o_lof_frame` | 9 | 1,143 |
 | `msn_sd_encoder` | none | 104,618 | 17,031 | 0 | 847 | `i_srst` to `o_beat_ready` | 2 | 1,624 |
 
 - Every macro control pin of the buffers and the output unit is driven by one
   flop of `msn_sd_ram_group`, or by one AND2 that holds the macros idle in
   reset, with at most 16 macro loads. The copies carry `(* keep *)` so that
   Yosys does not merge them.
-- The SD encoder row was measured with its output ready slice, by `make synth
-  BUILD_SD=1 UNITS=msn_fec_sd`, which was stopped before it reached the decoder.
+- The SD encoder and decoder rows were measured again by `make synth
+  BUILD_SD=1 UNITS=msn_fec_sd`, the encoder with its output ready slice.
+
+### Top level
+
+Each top is timed from its own netlist, with every unit linked as the timing
+model of its own netlist, so that every path between units sees its real
+driver and load. The models of the small units come from OpenSTA
+`write_timing_model` and keep the paths that pass through a unit. The
+decoders and their large units are modelled from the slack of each port, with
+a combinational arc for every input that reaches an output (`syn/port_model.tcl`).
+The top's own ports keep the 30% budget. Hold arcs are written only in the
+models of the small units, so hold between units is left to layout.
+
+| Top | Cells | Flops | Macros | Worst slack (ps) | Worst path | Worst path between units (ps) | Make target |
+|---|---:|---:|---:|---:|---|---|---|
+| `msn_fec_sd` | 7,153,101 | 679,684 | 738 | 516 | `i_paddr` through `msn_regs` to `o_prdata` | 978, frame builder register through `o_pop` into the ingress queue | `make synth BUILD_SD=1 UNITS=msn_fec_sd` |
+| `msn_fec_hd` | not reached | | | | | | `make synth UNITS=msn_fec_hd` |
+
+The paths between SD units that the design review names all meet:
+
+| Path | Slack (ps) |
+|---|---:|
+| Frame builder `o_pop` into the ingress queue (worst through `o_pop`, from a builder register; the ingress head register through `i_head_valid` is shorter) | 978 |
+| Register block `o_rx_srst` into the decoder's reset flops | 1,378 |
+| Encoder `o_beat_ready` slice register into the frame builder | 1,585 |
+| Deframer `o_beat_valid` through the decoder to `o_lof_frame` and the performance monitor | 1,600 |
+| Aligner `o_frame_start` through the decoder to `o_overrun` and the register block | 1,941 |
+
+The HD top needs the window, the scheduler and the decoder model first, and
+its run has not finished.
 
 ## Layout
 
