@@ -277,9 +277,10 @@ Measured by `make synth UNITS="msn_sd_engine msn_sd_decoder msn_sd_encoder"`
 16 algebra units linked as a timing model, and the decoder takes its 16 engines
 as the engine model. The rows of the buffers, the output unit and the decoder
 come from `make synth UNITS="msn_sd_dec_output msn_sd_dec_buffers
-msn_sd_decoder"`. These three units are also timed after OpenROAD `repair_design` (`repaired.rpt`), which inserted no buffer
-and resized 3 cells of the decoder, so their figures after repair equal those
-below. Every SD unit meets 450 MHz before placement.
+msn_sd_decoder"`. These three units are also timed after OpenROAD `repair_design` (`repaired.rpt`), which inserts no buffer
+in any of them. In the last run it resized 6 cells of the decoder, whose
+worst slack after repair is 498 ps on the same path (6,235,145 cells). The
+other figures after repair equal those below. Every SD unit meets 450 MHz before placement.
 
 | Unit | Black boxes | Cells | Flops | Macros | Worst slack (ps) | Worst path | Levels | Register to register (ps) |
 |---|---|---:|---:|---:|---:|---|---:|---:|
