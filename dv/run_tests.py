@@ -30,6 +30,16 @@ def load_known(path):
     return known
 
 
+def load_durations(path):
+    durations = {}
+    if path and Path(path).exists():
+        for line in Path(path).read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, seconds = line.split()[:2]
+                durations[name] = float(seconds)
+    return durations
+
+
 def run_test(test, sim, build, cases):
     name, _, checks, plusargs = test
     plusargs = [arg.replace("{cases}", str(cases)) for arg in plusargs]
@@ -83,6 +93,7 @@ def main():
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--cases", default=str(ROOT / "build/cases"))
     parser.add_argument("--known", default=str(ROOT / "dv/tests/known_failures.txt"))
+    parser.add_argument("--durations", default=str(ROOT / "dv/tests/durations.txt"))
     args = parser.parse_args()
 
     tests = [test for test in load_tests(args.tests) if not args.only or test[0] in args.only]
@@ -92,8 +103,10 @@ def main():
     known = load_known(args.known)
     build = Path(args.build).resolve()
     sim = Path(args.sim).resolve()
-    # The decoder runs are the longest, so they start first and the short tests fill in beside them
-    order = sorted(tests, key=lambda test: test[1] != "dec")
+    # The longest runs start first and the short ones fill in beside them, so the list ends with
+    # every worker busy. A test without a recorded time may be long and starts with the first.
+    durations = load_durations(args.durations)
+    order = sorted(tests, key=lambda test: -durations.get(test[0], float("inf")))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         done = {result[0]: result for result in
                 pool.map(lambda test: run_test(test, sim, build, Path(args.cases).resolve()), order)}
