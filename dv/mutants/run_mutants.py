@@ -6,8 +6,9 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
+from collections import Counter
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -16,7 +17,21 @@ ROOT = Path(__file__).resolve().parents[2]
 # applied, so the recipe (file list, model vectors, seeds, hierarchical blocks) follows the Makefile.
 TOP_LISTS = {"top": ("top", "dv/tests/tests.txt"), "top-sd": ("top-sd", "dv/tests/tests_sd.txt")}
 
-SLOW_FIRST = ("tb_msn_hd_engine_array", "tb_msn_sd_engine", "tb_msn_sd_decoder")
+# Seconds that a row of each test took in the last full run, build included, so that the longest
+# rows start first and the short ones fill in beside them. A proof adds PROOF_SECONDS.
+ROW_SECONDS = {
+    "tb_msn_hd_engine_array": 1200,
+    "tb_msn_sd_decoder": 260,
+    "tb_msn_hd_window": 240,
+    "tb_msn_hd_syndrome_store": 120,
+    "tb_msn_rx_deframer": 110,
+    "tb_msn_sd_engine": 100,
+}
+PROOF_SECONDS = 300
+
+# Rows of these tests build a testbench of several GB. Only so many of them build at once, each
+# with more compile jobs than the two of a short row: {test: (rows at once, compile jobs)}.
+HEAVY = {"tb_msn_hd_engine_array": (2, 4)}
 
 # Lines by which a testbench reports a failed check, assertion or its cycle watchdog
 FAILURE = re.compile(r"%Fatal|%Error|^TEST FAILED|^\S+\s+[\d.]+ s\s+FAIL", re.M)
@@ -93,6 +108,60 @@ def tidy(work):
             shutil.rmtree(path, ignore_errors=True)
         elif path.suffix != ".log":
             path.unlink()
+
+
+def test_name(row):
+    return row["test"].split(":")[-1]
+
+
+def estimate(row):
+    proof = re.search(r"dv/mutants/(eqy|sby)/", row.get("resolution") or "")
+    return ROW_SECONDS.get(test_name(row), 60) + (PROOF_SECONDS if proof else 0)
+
+
+def run_all(rows, workers, task):
+    """Runs the rows longest first on the given number of workers, holding a heavy row back while
+    its test has as many rows running as HEAVY allows."""
+    pending = sorted(rows, key=estimate, reverse=True)
+    running = Counter()
+    results = {}
+    errors = []
+    ready = threading.Condition()
+
+    def next_row():
+        while pending:
+            row = next((row for row in pending
+                        if running[test_name(row)] < HEAVY.get(test_name(row), (workers,))[0]), None)
+            if row is not None:
+                pending.remove(row)
+                running[test_name(row)] += 1
+                return row
+            ready.wait()
+        return None
+
+    def worker():
+        while True:
+            with ready:
+                row = next_row()
+            if row is None:
+                return
+            try:
+                results[row["id"]] = task(row)
+            except Exception as error:
+                errors.append(error)
+            finally:
+                with ready:
+                    running[test_name(row)] -= 1
+                    ready.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(workers)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    if errors:
+        raise errors[0]
+    return results
 
 
 def run_one(row, build, jobs, build_limit, run_limit):
@@ -260,18 +329,12 @@ def main():
         sys.exit(1)
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    # Each row builds with two compile jobs
+    # A short row builds with two compile jobs
     workers = max(1, args.jobs // 2)
     if shutil.which("ccache"):
         os.environ.setdefault("OBJCACHE", "ccache")
-    # The product-size testbenches and the rows with a proof start first, so that the long builds
-    # and proofs overlap the short rows
-    order = sorted(rows, key=lambda row: row["test"].split(":")[-1] not in SLOW_FIRST
-                   and not re.search(r"dv/mutants/(eqy|sby)/", row.get("resolution") or ""))
-    with ThreadPoolExecutor(max_workers=workers) as pool:
-        done = dict(zip((row["id"] for row in order),
-                        pool.map(lambda row: run_one(row, build, 2, args.build_limit, args.run_limit),
-                                 order)))
+    done = run_all(rows, workers, lambda row: run_one(row, build, HEAVY.get(test_name(row), (0, 2))[1],
+                                                      args.build_limit, args.run_limit))
     results = [done[row["id"]] for row in rows]
 
     resolution = {row["id"]: (row.get("resolution") or "").strip() for row in rows}
