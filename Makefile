@@ -37,8 +37,8 @@ UNIT_OPTS := -MAKEFLAGS "-j$(JOBS) $(UNIT_CXX_OPTS)"
 # The 64 engines of the HD top-level testbench are verilated and compiled once (rtl/msn_hd_sim.vlt).
 # Verilator 5.052 compiles a marked module with parameters again for every instance, so the engine
 # takes its tag width from the scheduler package and has no parameters. The engine array testbench
-# builds flat, because verilated this way at 16 engines it passed 3.5 GB in Verilator, against 1.6 GB
-# flat, and at 64 engines it passed 4.2 GB.
+# does not use it, because verilated this way at 16 engines it passed 3.5 GB in Verilator, against
+# 1.6 GB flat, and at 64 engines it passed 4.2 GB.
 HD_SIM_VLT := rtl/msn_hd_sim.vlt
 VERILATOR_HD_HIER := --hierarchical $(HD_SIM_VLT)
 
@@ -201,6 +201,22 @@ $(BUILD)/unit/tb_msn_hd_window_e16/run.ok: dv/tb/unit/tb_msn_hd_window.sv $(wild
 	$(BUILD)/unit/tb_msn_hd_window_e16/Vtb_msn_hd_window +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
 	  | tee $(BUILD)/unit/tb_msn_hd_window_e16/run.log
 	grep -q "^TEST PASSED" $(BUILD)/unit/tb_msn_hd_window_e16/run.log
+	touch $@
+
+# The engine array testbench is verilated flat, with its 16 engines kept as one C++ class instead of
+# being inlined 16 times (rtl/msn_hd_array_sim.vlt). Verilator writes the C++ and exits before the
+# compile, which would otherwise run beside its 1.8 GB.
+ARRAY_BUILD := $(BUILD)/unit/tb_msn_hd_engine_array
+
+$(ARRAY_BUILD)/run.ok: dv/tb/unit/tb_msn_hd_engine_array.sv rtl/msn_hd_array_sim.vlt $(wildcard rtl/*.sv rtl/*/*.sv) \
+    $(HD_F) $(COV_DEPS)
+	mkdir -p $(ARRAY_BUILD)
+	rm -f $(ARRAY_BUILD)/coverage*.dat
+	$(VERILATOR_HIER) rtl/msn_hd_array_sim.vlt -f $(HD_F) $< --top-module tb_msn_hd_engine_array \
+	  -Mdir $(ARRAY_BUILD) > $(ARRAY_BUILD)/build.log
+	$(MAKE) -C $(ARRAY_BUILD) -f Vtb_msn_hd_engine_array.mk -j$(JOBS) $(UNIT_CXX_OPTS) >> $(ARRAY_BUILD)/build.log
+	$(ARRAY_BUILD)/Vtb_msn_hd_engine_array +verilator+rand+reset+2 +verilator+seed+1 +seed=1 | tee $(ARRAY_BUILD)/run.log
+	grep -q "^TEST PASSED" $(ARRAY_BUILD)/run.log
 	touch $@
 
 $(BUILD)/unit/%/run.ok: dv/tb/unit/%.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F) $(COV_DEPS)
