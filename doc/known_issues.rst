@@ -19,10 +19,12 @@ Tests not run or not in CI
   but not yet in a run of ``.ci/run``, so the coverage figures leave them
   out.
 * ``.ci/run`` misses its half hour. On a clean clone it took 96 minutes on
-  8 cores alone and 121 minutes beside two syntheses. The HD top-level tests
-  take about three hours of simulation between them, and each mutant of the
-  engine array builds its unit testbench again, in up to 20 minutes under
-  load.
+  8 cores alone and 121 minutes beside two syntheses, before the mutant rows
+  started longest first and the M47 proof was split into 58 partitions. Run
+  alone with ``run_mutants.py --only`` under load, M47 now takes 359 s
+  (1,826 s before) and each engine array row 1,018 to 1,227 s, at most two
+  at once. The whole run has not been timed since. The HD top-level tests
+  take about three hours of simulation between them.
 * ``make test-dec-full`` (the 30 lowest and highest error rates of the
   decoder runs), ``make longrun``, ``make conflict-rules``, ``make synth`` and
   ``make pnr`` run outside CI, to keep ``.ci/run`` from growing further. The 30

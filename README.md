@@ -129,6 +129,8 @@ testbenches verilate their decoder engine once as a hierarchical block. The
 test plan gives the build time and memory to expect. A run of `.ci/run` on a
 clean clone took 121 minutes on 8 cores, with 6.4 GB in its largest process,
 while two syntheses ran beside it (the run before took 96 minutes alone).
+The mutant rows now start longest first and the M47 proof is shorter, and the
+whole run has not been timed since (known issues).
 
 ## Measured results
 
