@@ -97,8 +97,8 @@ these with their reasons, and every other open point, waiver and weakness.
   header, or that of the next block of its pair, failed to decode.
 - The SD scale factors are tuned on a small number of blocks and are not
   checked against a published curve.
-- `o_rx_tuser` is X after reset until the first client word leaves, so the
-  egress fails `make gls`. No top-level test has run on a synthesized netlist.
+- No top-level test has run on a synthesized netlist. `make gls` checks the
+  reset of each unit netlist that fits Icarus.
 
 ## Running
 
@@ -405,7 +405,7 @@ simulation, on a machine shared with two syntheses.
 | `msn_tx_gearbox` | HD | 93,175 | pass | 24 | 1,007 | `make gls` |
 | `msn_rx_aligner` | HD | 123,592 | pass | 36 | 1,218 | `make gls` |
 | `msn_rx_deframer` | HD | 130,118 | pass | 50 | 1,389 | `make gls` |
-| `msn_rx_egress` | HD | 143,563 | fail, `o_rx_tuser` X | 45 | 1,463 | `make gls` |
+| `msn_rx_egress` | HD | 143,560 | pass | 49 | 1,463 | `make gls` |
 | `msn_rx_latency` | HD | 1,128 | pass | 1 | 31 | `make gls` |
 | `msn_prbs_checker` | HD | 11,839 | pass | 4 | 159 | `make gls` |
 | `msn_hd_scheduler` | HD | 6,470 | pass | 2 | 84 | `make gls` |
@@ -435,18 +435,15 @@ simulation, on a machine shared with two syntheses.
 | `msn_sd_engine` | SD | 340,151 | not run, too large | | | `make gls BUILD_SD=1` |
 | `msn_sd_dec_buffers` | SD | 645,465 | not run, too large | | | `make gls BUILD_SD=1` |
 | `msn_sd_dec_output` | SD | 140,103 | pass | 64 | 1,545 | `make gls BUILD_SD=1` |
-| `msn_rx_egress` | SD | 115,145 | fail, `o_rx_tuser` X | 40 | 1,181 | `make gls BUILD_SD=1` |
+| `msn_rx_egress` | SD | 115,088 | pass | 41 | 1,180 | `make gls BUILD_SD=1` |
 | `msn_rx_latency` | SD | 1,143 | pass | 1 | 31 | `make gls BUILD_SD=1` |
 | `msn_prbs_checker` | SD | 11,839 | pass | 4 | 159 | `make gls BUILD_SD=1` |
 | `msn_sd_decoder` | SD | 6,229,591 | not run, too large | | | `make gls BUILD_SD=1` |
 
-- The egress fails in both builds. `o_rx_tuser` is X from the release until
-  the first client word, because it leaves the FIFO from the same output
-  register as the word (`{o_tuser, o_data}` in `msn_rx_egress_fifo`), which
-  has no reset and loads only on a read. In the netlist it is the enable flop
-  `o_tuser$_DFFE_PP_`, whose hold path feeds its own X back. The
-  specification does not say that the flag counts only with `o_rx_tvalid`, so
-  the check treats it as a control output.
+- `o_rx_tuser` is a control output. The egress FIFO resets it, so that it is
+  known before the first client word. The egress rows were run again on
+  netlists with that reset (`make synth UNITS=msn_rx_egress`, and with
+  `BUILD_SD=1`).
 - The window output unit (290,540 cells), the whole window, the HD decoder and
   both tops had no netlist in these runs, and each is larger than the limit.
   The HD encoder row gives its cell count from `make synth`.
