@@ -121,48 +121,75 @@ Synthesis and layout
   the SD buffers, 16 of the SD output unit and 83 of the SD decoder, and
   inserted no buffer before placement. The buffers and the decoder have not
   been repaired again since the input budget took its present form.
-* ``make pnr`` lays out each block of its list on its own, and the routed
-  blocks are timed at WC and BC from ``6_final.odb`` and its extracted
-  parasitics. The scheduler, performance monitor, HD engine and the SD
-  algebra and syndrome stages route with no router violation and meet setup
-  and hold at both corners. The register block keeps its figures from an
-  earlier run and was not laid out again.
+* The full tops cannot be laid out on this machine, and neither can their
+  large units. In ``make synth`` the HD engine array has 3,130,746 cells, the
+  syndrome store 6,675,221 and the window 3,352,282, and the SD decoder
+  6,228,911, against the 60,000 cells that a layout on 24 GB can hold. The SD
+  engine (340,151 cells) and its extrinsic stage (172,316 cells) do not fit
+  either. These units keep their figures from ``make synth``, taken before
+  placement, and ``make pnr`` lays out only the blocks of its list, each on
+  its own.
+* In the last ``make pnr`` session every block ran on two threads with at
+  most 6 GB for all layout runs together, beside two large syntheses. A run
+  that would have passed that share was stopped, and a block stopped in
+  detailed routing was later resumed from its global routing where time
+  allowed. The register block, the scheduler and the SD algebra stage were
+  routed with no router violation and meet setup and hold at both corners.
+* The HD engine was not laid out again with the present SDC. Its run was
+  stopped in detailed routing (the first optimization pass at 30%, after
+  51 minutes) at 5.1 GB, to leave the share to the blocks before it in the
+  list. After global routing it has 304 ps of setup slack (WC) and 26 ps of
+  hold slack (BC), with 45 hold buffers from clock tree synthesis. Its routed
+  figures in the README text are from the earlier SDC, with a minimum input
+  delay of 20 ps.
+* The performance monitor was not routed again with the present SDC. Its
+  detailed routing peaked at about 4 GB on two threads and was stopped twice
+  when the share was full, and the third run did not finish before the end
+  of the session. After global routing it has 938 ps of setup slack and
+  10 ps of hold slack, both at WC.
+* The SD syndrome stage was not routed again with the present SDC. It
+  reached detailed routing twice and was stopped there, at up to 2.6 GB,
+  because the share was full. After global routing it has 795 ps of setup
+  slack and 6 ps of hold slack, both at WC. Its earlier routed run, with a
+  minimum input delay of 20 ps, met setup and hold with no router violation.
+* The store index unit (``msn_hd_synd_group_e1``, the group at E = 1) has not
+  been routed. It reached detailed routing and was stopped there at 2.7 GB
+  because the share was full, and its resumed run was stopped at once to
+  leave the share to the blocks before it in the list. After global routing
+  it has 909 ps of setup slack and 70 ps of hold slack, both at WC. Its
+  crossing parity trees take one engine, not 64.
+* The conflict record is laid out only up to global placement
+  (``make pnr BLOCKS=msn_hd_conflict_record``), and this has not been reached.
+  Synthesis gave 83,818 cells in 15 minutes at 1.3 GB. Setup repair in the
+  floorplan step then started from -413 ps on ``o_record``, before any
+  buffering, because the SDC gives a combinational block an input and an
+  output budget of 30% of the period each and leaves 888 ps for its paths.
+  The step was stopped twice at the share, the second time with repair
+  limited to the worst 5% of the failing outputs for total slack. The
+  record keeps its ``make synth`` figure (894 ps of slack), and the engine
+  array that holds it meets the period by 84 ps in ``make synth``.
+* The SD metric stage (42,567 cells) has been placed only. After detailed
+  placement, with estimated parasitics and ideal clocks, it has 395 ps of
+  setup slack (``make pnr BLOCKS=msn_sd_eng_metric``). Its detailed routing
+  needs about 10 GB, as the select stage did (10.2 GB on four threads in
+  89 minutes), more than the layout share, and was not tried again.
 * In ``make pnr``, inputs that reach a register or a macro pin through
   little logic missed hold after clock tree synthesis while the SDC gave
   every input a minimum delay of 20 ps from the ideal clock at the port,
-  because the capturing
-  register sits behind the clock tree. Hold repair then stopped at its buffer
-  limit and failed the step in the band row (1,024 ``o_band`` registers, 72 ps
-  short), the SD select stage (1,536 first-level sort registers, 200 ps short)
-  and the window bank (94 macro write address and data pins, 77 ps short). The
-  SD metric stage showed the same in 365 registers (up to 291 ps short). The
-  SDC now adds 100 ps of clock latency for the launching register in the
-  parent to the minimum input delay. With it the window bank routes with the
-  normal flow and meets hold by 24 ps (WC) and 25 ps (BC). The band row and
-  the SD select stage now route in the same way. Clock tree synthesis found
-  no hold violation in the band row, and hold repair closed the select stage
-  with 3,016 buffers on its first sort level. The other routed blocks were
-  laid out under the old SDC, so their hold figures on input paths are
-  pessimistic.
+  because the capturing register sits behind the clock tree. Hold repair
+  then stopped at its buffer limit and failed the step in the band row
+  (1,024 ``o_band`` registers, 72 ps short), the SD select stage (1,536
+  first-level sort registers, 200 ps short) and the window bank (94 macro
+  write address and data pins, 77 ps short). The SD metric stage showed the
+  same in 365 registers (up to 291 ps short). The SDC now adds 100 ps of
+  clock latency for the launching register in the parent to the minimum
+  input delay. With it the window bank, the band row and the SD select stage
+  route with the normal flow, and hold repair closed the select stage with
+  3,016 buffers on its first sort level.
 * The band row figures of the README come from a ``make pnr`` run on the
   present RTL and SDC before the last one. The last run routed with no
   router violation and was stopped while it wrote its results, so it gave
   the cell count only.
-* The SD metric stage (42,567 cells) fits the machine, but its detailed
-  routing needs about 10 GB, as the select stage did (10.2 GB on four
-  threads), and it has been placed only. After detailed placement, with
-  estimated parasitics and ideal clocks, it has 395 ps of setup slack
-  (``make pnr BLOCKS=msn_sd_eng_metric``).
-* The conflict record (83,818 cells) is larger than the 60,000 cells that a
-  layout on a 24 GB machine can hold, so it is not in the layout list. The
-  same holds for the SD engine (340,151 cells), its extrinsic stage
-  (172,316 cells) and every top. The syndrome store is 6.6 million cells with
-  its commit unit, the engine array 3.1 million, the window 3.4 million and
-  the SD decoder 6.2 million, and the whole HD top has not been synthesized.
-  These units keep their figures from ``make synth``, taken before placement.
-  The store is cut into the cones of its index units only inside synthesis,
-  and the design has no module for one index unit, so there is no index unit
-  to lay out on its own.
 * The HD window at m = 512 holds 7.08 Mbit of SRAM in 2,368
   ``fakeregfile_128x64`` macros and 274 kbit of flops, against the 2 Mbit of
   received bits that eight blocks need. It has nine block slots because the

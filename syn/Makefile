@@ -7,10 +7,10 @@ UNITS ?= msn_regs msn_perf_mon msn_tx_ingress msn_frame_builder msn_hd_encoder m
   msn_rx_aligner msn_rx_deframer msn_rx_egress msn_hd_engine msn_hd_scheduler
 HD_UNITS := msn_hd_syndrome_store msn_hd_engine_array msn_hd_window
 SD_UNITS := msn_sd_encoder msn_sd_engine msn_sd_decoder
-# Layout blocks. The conflict record (83,818 cells) and anything larger do not fit in memory.
-BLOCKS ?= msn_regs msn_perf_mon msn_hd_scheduler msn_hd_engine \
-  msn_hd_window_bank msn_hd_window_band_row msn_sd_eng_algebra msn_sd_eng_syndrome msn_sd_eng_select \
-  msn_sd_eng_metric
+# Layout blocks. The conflict record is placed only, and anything larger does not fit in memory.
+BLOCKS ?= msn_regs msn_perf_mon msn_hd_scheduler msn_sd_eng_algebra msn_sd_eng_syndrome msn_hd_engine \
+  msn_hd_window_bank msn_hd_window_band_row msn_sd_eng_select msn_sd_eng_metric msn_hd_synd_group_e1 \
+  msn_hd_conflict_record
 
 # BLACK BOXES
 # A module listed for a unit is synthesized once as a unit of its own and kept as a black box
@@ -208,19 +208,39 @@ $(addprefix $(WORK)/,$(addsuffix /repaired.rpt,$(REPAIR_UNITS))): $(WORK)/%/repa
 # reads the results of the flow. A block that stops early still gets its line, with the last
 # step it finished, and fails. The flow reads BLOCKS as its own list of hardened macros, so it
 # is cleared for each run. Detailed routing of the register block on eight threads ran out of
-# 4 GB, so the layout runs on PNR_CORES threads.
+# 4 GB, and that of the HD engine passed 5 GB on two, so the layout runs on PNR_CORES threads.
 # PNR_TARGET names a flow target to stop at (grt stops after global routing).
-PNR_CORES ?= 4
+PNR_CORES ?= 2
 PNR_TARGET ?=
-pnr_flow = cd $(WORK)/$(1) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(PROJECT_ROOT)/syn/config.mk DESIGN_NAME=$(1) WORK_HOME=$(WORK)/$(1) BLOCKS= \
-  FILE_LIST=$(or $(FILE_LIST_$(1)),rtl/msn_fec_hd.f) NUM_CORES=$(PNR_CORES) $(PNR_ARGS_$(1))
+pnr_module = $(or $(PNR_MODULE_$(1)),$(1))
+pnr_flow = cd $(WORK)/$(1) && TMPDIR=/tmp PNR_BLOCK=$(1) $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(PROJECT_ROOT)/syn/config.mk DESIGN_NAME=$(call pnr_module,$(1)) WORK_HOME=$(WORK)/$(1) \
+  BLOCKS= FILE_LIST=$(or $(FILE_LIST_$(1)),rtl/msn_fec_hd.f) VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(1))" \
+  NUM_CORES=$(PNR_CORES) $(PNR_ARGS_$(1))
+pnr_stop = $(if $(PNR_STOP_$(1)),$(WORK)/$(1)/results/asap7/$(call pnr_module,$(1))/base/$(PNR_STOP_$(1)).odb)
+
+# Reduced blocks
+# The syndrome store group has no module for one index unit, so the group is laid out with E = 1,
+# which keeps the slots, ingest chain and crossing terms of one unit at the product GF_M, NUM_S,
+# SLOTS and BEAT_ROWS. Its crossing parity trees then take one engine instead of 64.
+PNR_MODULE_msn_hd_synd_group_e1 := msn_hd_synd_group
+PNR_PARAMS_msn_hd_synd_group_e1 := E 1
+
+# Placement only
+# The conflict record (83,818 cells) is placed globally and timed with estimated parasitics,
+# because routing it needs more memory than the machine has.
+PNR_STOP_msn_hd_conflict_record := 3_3_place_gp
+# Setup repair in the floorplan step worked through 120 of 896 failing outputs in 12 minutes, so
+# only the worst 5% of them are repaired for total slack.
+PNR_ARGS_msn_hd_conflict_record := TNS_END_PERCENT=5
 
 # Die size
 # The bank macro is 33.6 um tall with a 2 um halo, more than the side of a square die at 50% use.
 # The band row has about 3,100 ports, which need the edge of a die at 30% use.
 PNR_ARGS_msn_hd_window_bank := CORE_UTILIZATION=20
 PNR_ARGS_msn_hd_window_band_row := CORE_UTILIZATION=30
+# One index unit has 1,933 ports, which need the edge of a die at 30% use.
+PNR_ARGS_msn_hd_synd_group_e1 := CORE_UTILIZATION=30
 
 
 pnr: $(addprefix pnr-,$(BLOCKS))
@@ -229,7 +249,7 @@ pnr: $(addprefix pnr-,$(BLOCKS))
 
 pnr-%:
 	mkdir -p $(WORK)/$*
-	-$(call pnr_flow,$*) $(PNR_TARGET) > $(WORK)/$*/pnr.log 2>&1
+	-$(call pnr_flow,$*) $(or $(PNR_TARGET),$(call pnr_stop,$*)) > $(WORK)/$*/pnr.log 2>&1
 	$(MAKE) pnr-report-$*
 
 # Reads a finished block without running any step of the flow.

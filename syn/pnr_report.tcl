@@ -1,6 +1,11 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
-set unit $::env(DESIGN_NAME)
+# A reduced block is a module laid out under a name of its own.
+if { [info exists ::env(PNR_BLOCK)] } {
+  set unit $::env(PNR_BLOCK)
+} else {
+  set unit $::env(DESIGN_NAME)
+}
 
 proc fail { message } {
   puts "PNR $::unit FAILED $message"
@@ -46,6 +51,46 @@ foreach step $steps {
   set last_step $step
 }
 set usage [format "time=%.1fmin peak=%.2fGB" [expr { $seconds / 60 }] [expr { $peak_kb / 1048576.0 }]]
+
+proc count_cells { } {
+  set cells 0
+  set macros 0
+  foreach inst [[ord::get_db_block] getInsts] {
+    switch [[$inst getMaster] getType] {
+      CORE {
+        incr cells
+      }
+      BLOCK {
+        incr macros
+      }
+    }
+  }
+  return "cells=$cells macros=$macros"
+}
+
+proc corner_slacks { } {
+  set slacks {}
+  foreach check {setup hold} min_max {-max -min} {
+    foreach corner $::env(CORNERS) {
+      set slack [sta::worst_slack -corner $corner $min_max]
+      if { ![string is double -strict $slack] || abs($slack) > 1e6 } {
+        fail "step=$::last_step no $check path at $corner"
+      }
+      lappend slacks [format "%s_%s=%.0f" $check [string tolower $corner] $slack]
+    }
+  }
+  return [join $slacks]
+}
+
+# PLACED BLOCKS
+# A block that stopped after a placement step is timed from that step's database with
+# parasitics estimated from placement and ideal clocks, and still fails.
+if { [lsearch {3_3_place_gp 3_4_place_resized 3_5_place_dp} $last_step] >= 0 } {
+  load_design $last_step.odb 2_floorplan.sdc
+  estimate_parasitics -placement
+  puts "PNR $unit FAILED step=$last_step [count_cells] estimated [corner_slacks] $usage"
+  exit 1
+}
 if { $last_step ne "6_report" } {
   fail "step=$last_step $usage"
 }
@@ -57,20 +102,7 @@ if { [llength $matches] == 0 } {
 }
 set violations [lindex $matches end]
 
-# CELLS
 load_design 6_final.odb 6_final.sdc
-set cells 0
-set macros 0
-foreach inst [[ord::get_db_block] getInsts] {
-  switch [[$inst getMaster] getType] {
-    CORE {
-      incr cells
-    }
-    BLOCK {
-      incr macros
-    }
-  }
-}
 
 # SLACK AT EACH CORNER
 # The flow extracts one set of parasitics, which is read for every corner.
@@ -80,15 +112,4 @@ if { ![file readable $spef] } {
   fail "step=$last_step missing 6_final.spef"
 }
 read_spef $spef
-set slacks {}
-foreach check {setup hold} min_max {-max -min} {
-  foreach corner $::env(CORNERS) {
-    set slack [sta::worst_slack -corner $corner $min_max]
-    if { ![string is double -strict $slack] || abs($slack) > 1e6 } {
-      fail "step=$last_step no $check path at $corner"
-    }
-    lappend slacks [format "%s_%s=%.0f" $check [string tolower $corner] $slack]
-  }
-}
-
-puts "PNR $unit step=$last_step cells=$cells macros=$macros [join $slacks] drc=$violations $usage"
+puts "PNR $unit step=$last_step [count_cells] [corner_slacks] drc=$violations $usage"

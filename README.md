@@ -92,9 +92,10 @@ these with their reasons, and every other open point, waiver and weakness.
   of the period as the budget of each port. The full tops are neither
   synthesized nor timed as one, so the paths between units have not been timed
   with their real drivers and loads.
-- Only blocks of the `make pnr` list are laid out, and the layout table
-  gives those that have been. The large units and the full tops do not fit in
-  the memory of the build machine.
+- Only blocks of the `make pnr` list are laid out, and not all of them have
+  been routed with the present SDC. The layout table gives the last step each
+  one reached. The large units and the full tops do not fit in the memory of
+  the build machine.
 - The receive latency is fixed only on a line without gaps inside a header.
 - A block that decoded correctly is still marked uncorrectable when its own
   header, or that of the next block of its pair, failed to decode.
@@ -308,32 +309,54 @@ the OpenROAD flow, from one config and SDC, and `syn/pnr_report.tcl` times the
 routed design from `6_final.odb` and its parasitics at the slow (WC) and fast
 (BC) corners. Every port has a maximum and a minimum delay. The minimum input
 delay includes 100 ps of clock latency for the launching register in the
-parent. The window bank, the band row and the SD select stage have been laid
-out with that SDC and the normal flow, timing repair included. The other
-blocks were laid out with a minimum input delay of 20 ps, so their hold
-figures on input paths are pessimistic. Detailed routing runs on `PNR_CORES`
-threads (4 by default), and its memory grows with the thread count (the HD
-engine peaked at 7.9 GB on eight, and the SD select stage at 10.2 GB on four
-in 89 minutes).
+parent. A block that stops after placement is timed from its placed database
+with estimated parasitics and ideal clocks, and still fails. Detailed routing
+runs on `PNR_CORES` threads (2 by default), because its memory grows with the
+thread count (the HD engine peaked at 7.9 GB on eight threads, and the SD
+select stage at 10.2 GB on four).
 
 | Block | Cells | Core use | Last step | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | Router DRC violations | Make target |
 |---|---:|---:|---|---:|---:|---:|---|
-| `msn_regs` | not recorded | 30% | routed | 192, 507 | 3, 5 | 0 | `make pnr BLOCKS=msn_regs` |
-| `msn_perf_mon` | 12,939 | 50% | routed | 965, 1,247 | 68, 24 | 0 | `make pnr BLOCKS=msn_perf_mon` |
-| `msn_hd_scheduler` | 6,591 | 50% | routed | 262, 611 | 14, 10 | 0 | `make pnr BLOCKS=msn_hd_scheduler` |
-| `msn_hd_engine` | 24,152 | 50% | routed | 277, 989 | 55, 27 | 0 | `make pnr BLOCKS=msn_hd_engine` |
+| `msn_regs` | 4,611 | 30% | routed | 135, 491 | 34, 48 | 0 | `make pnr BLOCKS=msn_regs` |
+| `msn_perf_mon` | 12,072 | 50% | global routing | 938 (WC, global routing) | 10 (WC, global routing) | not routed | `make pnr BLOCKS=msn_perf_mon` |
+| `msn_hd_scheduler` | 6,174 | 50% | routed | 64, 517 | 16, 37 | 0 | `make pnr BLOCKS=msn_hd_scheduler` |
+| `msn_sd_eng_algebra` | 1,654 | 50% | routed | 237, 936 | 33, 56 | 0 | `make pnr BLOCKS=msn_sd_eng_algebra` |
+| `msn_sd_eng_syndrome` | 6,794 | 50% | global routing | 795 (WC, global routing) | 6 (WC, global routing) | not routed | `make pnr BLOCKS=msn_sd_eng_syndrome` |
+| `msn_hd_engine` | 25,388 | 50% | global routing | 304 (WC, global routing) | 26 (BC, global routing) | not routed | `make pnr BLOCKS=msn_hd_engine` |
 | `msn_hd_window_bank` (one macro) | 783 | 20% | routed | 1,131, 1,372 | 24, 25 | 0 | `make pnr BLOCKS=msn_hd_window_bank` |
 | `msn_hd_window_band_row` | 21,774 | 30% | routed | 729, 1,152 | 78, 76 | 0 | `make pnr BLOCKS=msn_hd_window_band_row` |
-| `msn_sd_eng_algebra` | 1,661 | 50% | routed | 201, 908 | 8, 11 | 0 | `make pnr BLOCKS=msn_sd_eng_algebra` |
-| `msn_sd_eng_syndrome` | 6,502 | 50% | routed | 801, 1,207 | 19, 14 | 0 | `make pnr BLOCKS=msn_sd_eng_syndrome` |
 | `msn_sd_eng_select` | 35,460 | 50% | routed | 869, 1,260 | 51, 50 | 0 | `make pnr BLOCKS=msn_sd_eng_select` |
 | `msn_sd_eng_metric` | 42,567 | 50% | placed | 395 (estimated, WC) | not timed | not routed | `make pnr BLOCKS=msn_sd_eng_metric` |
+| `msn_hd_synd_group_e1` (one index unit) | 7,627 | 30% | global routing | 909 (WC, global routing) | 70 (WC, global routing) | not routed | `make pnr BLOCKS=msn_hd_synd_group_e1` |
+| `msn_hd_conflict_record` | 83,818 (synthesis) | 50% | synthesis | not timed | not timed | not routed | `make pnr BLOCKS=msn_hd_conflict_record` |
+
+Every row comes from the present config and SDC. The window bank, band row
+and SD select stage were routed, and the SD metric stage placed, in an
+earlier `make pnr` session, the other rows in the last one, on two threads with at most 6 GB for all layout runs
+together. A row that stops at global routing gives the flow's own report after
+that step (global routing parasitics, propagated clocks, corner of the worst
+path in brackets) in place of the routed figures. The HD engine, routed
+earlier with a minimum input delay of 20 ps, had 277 and 989 ps of setup slack
+and 55 and 27 ps of hold slack with no router violation. With the present SDC
+it was stopped in detailed routing to keep within the memory share. So were
+the performance monitor and the SD syndrome stage, which had 965 and 1,247 ps
+and 801 and 1,207 ps of setup slack, and 68 and 24 ps and 19 and 14 ps of hold
+slack, in their earlier routed runs (known issues, Synthesis and layout).
 
 `msn_regs` needs the longer die edge of a 30% core use for its 1,353 ports,
-the band row its 3,100 ports, and the window bank the height of its macro.
-Hold repair added 3,016 buffers to the SD select stage, on the inputs of its
-first sort level. The SD metric stage was placed only, because its detailed
-routing needs more memory than a layout could have beside the other work on
-the machine. The conflict record,
-the SD engine and every larger unit do not fit a layout on this machine
-(known issues, Synthesis and layout).
+the band row its 3,100 ports, the store index unit its 1,933 ports, and the
+window bank the height of its macro. Hold repair added 3,016 buffers to the
+SD select stage, on the inputs of its first sort level.
+
+The syndrome store group has no module for one index unit, because the store
+is cut into the cones of its index units only inside synthesis. The group is
+therefore laid out as `msn_hd_synd_group_e1`, the group with E = 1 and the
+product GF(2^10), four syndromes, nine slots and eight beat rows. That is
+exactly one index unit with its slot registers, ingest chain and crossing
+terms, and the smallest override that keeps the flow stock. Its crossing
+parity trees take one engine instead of 64, so the cone into the slot
+registers is shallower than in the product group. The conflict record is
+placed globally only (`PNR_STOP_msn_hd_conflict_record`), because routing
+83,818 cells does not fit the memory of the machine. The SD engine and every
+larger unit do not fit a layout on this machine (known issues, Synthesis and
+layout).
