@@ -332,8 +332,8 @@ select stage at 10.2 GB on four).
 
 Every row comes from the present config and SDC. The window bank, band row
 and SD select stage were routed, and the SD metric stage placed, in an
-earlier `make pnr` session, the other rows in the last one, on two threads with at most 6 GB for all layout runs
-together. A row that stops at global routing gives the flow's own report after
+earlier `make pnr` session. The other rows come from the last one, which ran
+on two threads with at most 6 GB for all layout runs together. A row that stops at global routing gives the flow's own report after
 that step (global routing parasitics, propagated clocks, corner of the worst
 path in brackets) in place of the routed figures. The HD engine, routed
 earlier with a minimum input delay of 20 ps, had 277 and 989 ps of setup slack
