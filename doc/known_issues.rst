@@ -133,8 +133,10 @@ Synthesis and layout
   most 6 GB for all layout runs together, beside two large syntheses. A run
   that would have passed that share was stopped, and a block stopped in
   detailed routing was later resumed from its global routing where time
-  allowed. The register block, the scheduler and the SD algebra stage were
-  routed with no router violation and meet setup and hold at both corners.
+  allowed. The register block, the performance monitor, the scheduler and
+  the SD algebra stage were routed with no router violation and meet setup
+  and hold at both corners. The performance monitor peaked at 4.96 GB in
+  detailed routing on two threads.
 * The HD engine was not laid out again with the present SDC. Its run was
   stopped in detailed routing (the first optimization pass at 30%, after
   51 minutes) at 5.1 GB, to leave the share to the blocks before it in the
@@ -142,11 +144,6 @@ Synthesis and layout
   hold slack (BC), with 45 hold buffers from clock tree synthesis. Its routed
   figures in the README text are from the earlier SDC, with a minimum input
   delay of 20 ps.
-* The performance monitor was not routed again with the present SDC. Its
-  detailed routing peaked at about 4 GB on two threads and was stopped twice
-  when the share was full, and the third run did not finish before the end
-  of the session. After global routing it has 938 ps of setup slack and
-  10 ps of hold slack, both at WC.
 * The SD syndrome stage was not routed again with the present SDC. It
   reached detailed routing twice and was stopped there, at up to 2.6 GB,
   because the share was full. After global routing it has 795 ps of setup

@@ -318,7 +318,7 @@ select stage at 10.2 GB on four).
 | Block | Cells | Core use | Last step | Setup slack WC, BC (ps) | Hold slack WC, BC (ps) | Router DRC violations | Make target |
 |---|---:|---:|---|---:|---:|---:|---|
 | `msn_regs` | 4,611 | 30% | routed | 135, 491 | 34, 48 | 0 | `make pnr BLOCKS=msn_regs` |
-| `msn_perf_mon` | 12,072 | 50% | global routing | 938 (WC, global routing) | 10 (WC, global routing) | not routed | `make pnr BLOCKS=msn_perf_mon` |
+| `msn_perf_mon` | 11,431 | 50% | routed | 961, 1,255 | 23, 44 | 0 | `make pnr BLOCKS=msn_perf_mon` |
 | `msn_hd_scheduler` | 6,174 | 50% | routed | 64, 517 | 16, 37 | 0 | `make pnr BLOCKS=msn_hd_scheduler` |
 | `msn_sd_eng_algebra` | 1,654 | 50% | routed | 237, 936 | 33, 56 | 0 | `make pnr BLOCKS=msn_sd_eng_algebra` |
 | `msn_sd_eng_syndrome` | 6,794 | 50% | global routing | 795 (WC, global routing) | 6 (WC, global routing) | not routed | `make pnr BLOCKS=msn_sd_eng_syndrome` |
@@ -338,10 +338,10 @@ that step (global routing parasitics, propagated clocks, corner of the worst
 path in brackets) in place of the routed figures. The HD engine, routed
 earlier with a minimum input delay of 20 ps, had 277 and 989 ps of setup slack
 and 55 and 27 ps of hold slack with no router violation. With the present SDC
-it was stopped in detailed routing to keep within the memory share. So were
-the performance monitor and the SD syndrome stage, which had 965 and 1,247 ps
-and 801 and 1,207 ps of setup slack, and 68 and 24 ps and 19 and 14 ps of hold
-slack, in their earlier routed runs (known issues, Synthesis and layout).
+it was stopped in detailed routing to keep within the memory share. So was
+the SD syndrome stage, which had 801 and 1,207 ps of setup slack and 19 and
+14 ps of hold slack in its earlier routed run (known issues, Synthesis and
+layout).
 
 `msn_regs` needs the longer die edge of a 30% core use for its 1,353 ports,
 the band row its 3,100 ports, the store index unit its 1,933 ports, and the
