@@ -102,9 +102,8 @@ Synthesis and layout
   and its neighbours is not checked before layout.
 * All ``make synth`` figures are before placement. Clocks are ideal and the
   ASAP7 libraries have no wire load model, so only pin loads count. The
-  encoder stall enable reaches 59,017 flops with 839 ps of slack, and the
   engine array meets the period by 84 ps on ``i_flush`` with its port budget
-  through a conflict record. Wire delay will take part of these margins.
+  through a conflict record. Wire delay will take part of this margin.
 * The input budget is one path delay limit from all data inputs, not an input
   delay on each port, because OpenSTA did not finish a unit with tens of
   thousands of input delays. The path reports show a ``max_delay`` of

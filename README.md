@@ -211,30 +211,30 @@ takes over an hour, half of it in the encoder.
 ### HD units in the default list
 
 Measured by `make synth`. Every unit meets 450 MHz before placement. The engine and scheduler rows
-were measured again on this release's RTL, the others on the RTL before it.
+were measured on this release's RTL before the others. The register block, performance monitor,
+ingress, frame builder, encoder, gearbox, aligner and deframer rows come from the last `make synth
+UNITS=msn_fec_hd`, and the egress row from `make synth UNITS=msn_rx_egress` with its user flag
+reset.
 
 | Unit | Cells | Flops | Macros | Worst slack (ps) | Worst path | Levels | Worst register-to-register slack (ps) |
 |---|---:|---:|---:|---:|---|---:|---:|
-| `msn_regs` | 3,314 | 166 | 0 | 464 | `i_paddr` to `o_prdata` | 10 | 1,678 |
+| `msn_regs` | 3,470 | 198 | 0 | 486 | `i_paddr` to `o_prdata` | 10 | 1,667 |
 | `msn_perf_mon` | 10,245 | 2,321 | 0 | 1,455 | `o_snapshot` register to port | 0 | 1,514 |
 | `msn_tx_ingress` | 104,523 | 11,312 | 64 | 377 | `wr_ptr_r` to bank read enable | 11 | 377 |
-| `msn_frame_builder` | 176,649 | 19,797 | 0 | 443 | `i_head_valid` to `o_pop` | 10 | 1,099 |
-| `msn_hd_encoder` | 802,896 | 59,017 | 0 | 544 | `i_coded_ready` to `o_beat_ready` | 9 | 1,463 |
+| `msn_frame_builder` | 192,144 | 23,931 | 0 | 676 | `i_srst` to `o_frame_start` | 5 | 1,119 |
+| `msn_hd_encoder` | 815,789 | 63,151 | 0 | 848 | `i_srst` to `o_beat_ready` | 2 | 1,445 |
 | `msn_tx_gearbox` | 93,175 | 14,567 | 0 | 824 | `i_srst` to `o_beat_ready` | 2 | 1,685 |
-| `msn_rx_aligner` | 123,534 | 10,894 | 0 | 973 | `i_len_update` to `u_ctrl/target_r` | 15 | 1,382 |
-| `msn_rx_deframer` | 133,389 | 15,158 | 0 | 829 | `i_frame_pos` to `u_tracker.drain_confirmed_r` | 16 | 867 |
-| `msn_rx_egress` | 141,404 | 12,227 | 34 | 728 | `u_fifo/read_ptr_r` to bank read enable | 11 | 728 |
+| `msn_rx_aligner` | 123,592 | 10,894 | 0 | 959 | `i_len_update` to `u_ctrl/target_r` | 13 | 1,383 |
+| `msn_rx_deframer` | 130,118 | 15,159 | 0 | 854 | `u_hdr_decoder/s3_sigma3_r` to `u_hdr_decoder/o_ok` | 25 | 854 |
+| `msn_rx_egress` | 143,526 | 12,227 | 34 | 633 | `u_fifo/read_ptr_r` to `u_fifo/read_ptr_r` | 9 | 633 |
 | `msn_hd_engine` | 25,591 | 1,118 | 0 | 560 | `i_synd` to `u_locator/sigma2_r` | 22 | 789 |
 | `msn_hd_scheduler` | 6,470 | 865 | 0 | 246 | `i_beat` to `o_cfg_take` | 16 | 850 |
 
-- The encoder and frame builder rows were measured before the two-entry ready
-  slices (`msn_beat_skid`) went in at the encoder output and after the frame
-  builder's beat queue. The stall enable of each is now the slice's ready
-  register, so no ready path runs from the gearbox back to the builder or the
-  ingress. The frame builder still passes `i_head_valid` to `o_pop` into the
-  ingress queue, which only a top-level run checks.
-- The encoder stall enable reached all 59,017 flops through a buffer tree of
-  about ten levels and arrived with 839 ps of slack.
+- The encoder and the frame builder end in two-entry ready slices
+  (`msn_beat_skid`), so no ready path runs from the gearbox back to the
+  builder or the ingress. The frame builder still passes `i_head_valid` to
+  `o_pop` into the ingress queue, which the SD top times end to end (Top
+  level).
 
 ### Large HD units
 
