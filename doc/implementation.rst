@@ -1,0 +1,379 @@
+Implementation
+==============
+
+Each top is several million cells, so we synthesize, time, lay out and
+reset-check the design one unit at a time. Every step uses the stock OpenROAD
+flow with the ASAP7 platform, from one config (``syn/config.mk``) and one SDC
+(``syn/constraint.sdc``). None of these targets runs in CI.
+
+Synthesis
+---------
+
+``make synth`` synthesizes each unit on its own with the Yosys step of the
+flow (``read_slang``) and times the netlist with OpenSTA at the ASAP7 slow
+corner (RVT, SS) against a 2,220 ps clock (450 MHz). Clocks are ideal, and
+inputs and outputs each take 30% of the period. Nothing is placed and the
+ASAP7 libraries have no wire load model, so only pin loads count.
+
+The input budget is applied as one path delay limit from all data inputs
+instead of an input delay on each port, because OpenSTA does not finish a
+unit with tens of thousands of input delays. Each input path still gets the
+slack of an input delay, and the path reports show a ``max_delay`` of
+1,554 ps in place of an input external delay. Hold paths from inputs take a
+matching minimum delay limit but are not reported.
+
+RAM wrappers map every array behind them to ``fakeregfile_128x64`` macros
+(``MSN_ASAP7_MACROS``), whatever its size. Units take their product parameters
+(E = 64 in the HD build). Each unit leaves ``timing.rpt`` in
+``build/syn/<unit>/``, and ``build/syn/summary.txt`` has one line per unit.
+Cells are standard cells, and the cells and flops of a unit include its black
+boxes. The default list takes over an hour, half of it in the encoder.
+
+HD units
+~~~~~~~~
+
+Every unit of the default list meets 450 MHz before placement.
+``make synth UNITS=msn_fec_hd`` synthesizes each unit of the HD top before the
+top itself, and the rows that name it come from that run.
+
+=====================  =======  ======  ======  ================  =======================================================  ======  =========================  ==================================
+Unit                   Cells    Flops   Macros  Worst slack (ps)  Worst path                                               Levels  Register to register (ps)  Make target
+=====================  =======  ======  ======  ================  =======================================================  ======  =========================  ==================================
+``msn_regs``           3,470    198     0       486               ``i_paddr`` to ``o_prdata``                              10      1,667                      ``make synth UNITS=msn_fec_hd``
+``msn_perf_mon``       10,245   2,321   0       1,455             ``o_snapshot`` register to port                          0       1,514                      ``make synth UNITS=msn_fec_hd``
+``msn_tx_ingress``     104,523  11,312  64      377               ``wr_ptr_r`` to bank read enable                         11      377                        ``make synth UNITS=msn_fec_hd``
+``msn_frame_builder``  192,144  23,931  0       676               ``i_srst`` to ``o_frame_start``                          5       1,119                      ``make synth UNITS=msn_fec_hd``
+``msn_hd_encoder``     815,789  63,151  0       848               ``i_srst`` to ``o_beat_ready``                           2       1,445                      ``make synth UNITS=msn_fec_hd``
+``msn_tx_gearbox``     93,175   14,567  0       824               ``i_srst`` to ``o_beat_ready``                           2       1,685                      ``make synth UNITS=msn_fec_hd``
+``msn_rx_aligner``     123,592  10,894  0       959               ``i_len_update`` to ``u_ctrl/target_r``                  13      1,383                      ``make synth UNITS=msn_fec_hd``
+``msn_rx_deframer``    130,118  15,159  0       854               ``u_hdr_decoder/s3_sigma3_r`` to ``u_hdr_decoder/o_ok``  25      854                        ``make synth UNITS=msn_fec_hd``
+``msn_rx_egress``      143,526  12,227  34      633               ``u_fifo/read_ptr_r`` to ``u_fifo/read_ptr_r``           9       633                        ``make synth UNITS=msn_rx_egress``
+``msn_hd_engine``      25,591   1,118   0       560               ``i_synd`` to ``u_locator/sigma2_r``                     22      789                        ``make synth``
+``msn_hd_scheduler``   6,470    865     0       246               ``i_beat`` to ``o_cfg_take``                             16      850                        ``make synth``
+=====================  =======  ======  ======  ================  =======================================================  ======  =========================  ==================================
+
+The encoder and the frame builder end in two-entry ready slices
+(``msn_beat_skid``), so no ready path runs from the gearbox back to the
+builder or the ingress. The frame builder still passes ``i_head_valid`` to
+``o_pop`` into the ingress queue, and the SD top times that path end to end
+(Top level).
+
+Large HD units
+~~~~~~~~~~~~~~
+
+The engine array, the syndrome store and the window run only when named
+(``HD_UNITS``), for example ``make synth UNITS=msn_hd_window``. A unit too
+large for one Yosys run is built from its submodules as black boxes
+(``BLACKBOXES_<unit>`` in ``syn/Makefile``). Each black box is synthesized
+once and linked into the parent for timing, and one with many instances is
+linked as the timing model of its own netlist (model in the table). The store
+group and the store shell are cut into slices before ABC maps them
+(``syn/synth_partition.tcl``, ``syn/synth_slices.tcl``). These runs take from
+minutes to about an hour each and up to 6 GB. The whole store takes 2 hours
+4 minutes with its group.
+
+==========================  ======================================================================  =========  =======  ======  ================  =====================================================================================================================  ===========================================================================
+Unit                        Black boxes                                                             Cells      Flops    Macros  Worst slack (ps)  Worst path                                                                                                             Make target
+==========================  ======================================================================  =========  =======  ======  ================  =====================================================================================================================  ===========================================================================
+``msn_hd_conflict_record``  none                                                                    83,818     0        0       894               ``i_valid`` to ``o_record``, 30 levels                                                                                 ``make synth UNITS=msn_hd_conflict_record``
+``msn_hd_engine_array``     ``msn_hd_engine`` (model), ``msn_hd_conflict_record``                   3,130,746  133,511  0       84                ``i_flush`` to ``slot_record`` of record 1, 34 levels (register to register 682)                                       ``make synth UNITS=msn_hd_engine_array``
+``msn_hd_synd_group``       none                                                                    667,427    23,616   0       582               ``i_cross_column_enable`` to a slot register, 21 levels, after repair with input buffers (register to register 1,896)  ``make synth UNITS=msn_hd_syndrome_store``
+``msn_hd_synd_commit``      none                                                                    544,692    5,866    0       711               ``o_valid`` register to ``o_row_hits``, 11 levels (register to register 1,917)                                         ``make synth UNITS=msn_hd_synd_commit``
+``msn_hd_syndrome_store``   ``msn_hd_synd_group`` (model), ``msn_hd_synd_commit`` (model)           6,675,221  200,174  0       537               after repair, a commit unit hit port to a group input                                                                  ``make synth UNITS=msn_hd_syndrome_store``
+``msn_hd_window_bank``      none                                                                    607        104      1       1,186             ``i_commit_rd`` to ``valid_r``, 11 levels (register to register 1,853)                                                 ``make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"``
+``msn_hd_window_plane``     ``msn_hd_window_bank`` (model)                                          631,057    106,508  1,024   1,185             ``i_clear_slot`` to a bank clear input, 6 levels (register to register 1,721)                                          the same
+``msn_hd_window_band_row``  none                                                                    20,153     1,024    0       1,139             ``i_land_band`` to a band register, 10 levels (register to register 1,942)                                             the same
+``msn_hd_window_band``      ``msn_hd_window_band_row`` (model)                                      1,290,293  65,594   0       675               ``i_release`` to ``o_col_fill_en``, 5 levels (register to register 1,573)                                              the same
+``msn_hd_window_out``       none                                                                    290,540    13,023   0       885               ``row_r`` to ``o_release``, 13 levels (register to register 1,049)                                                     the same
+``msn_hd_window``           ``msn_hd_window_plane``, ``msn_hd_window_band``, ``msn_hd_window_out``  3,352,282  306,544  2,368   853               ``u_out/row_r`` to the fill read enable of a column plane bank, 30 levels (register to register)                       the same
+==========================  ======================================================================  =========  =======  ======  ================  =====================================================================================================================  ===========================================================================
+
+* The conflict record is combinational and has no port budget, so its slack
+  is the period less its delay, from the timing step of its own target. Its
+  synthesis takes 15 minutes and 1.3 GB. The engine array times it again
+  from register to register.
+* The engine array meets the period by 84 ps on the flush input with its
+  port budget through a conflict record. The top level must check that
+  budget.
+* Before repair the syndrome store meets the period by only 47 ps, because
+  one ``check_mask_r`` bit of a check slice drives 1,140 pins through a
+  single buffer. OpenROAD ``repair_design -pre_placement`` inserts 36,758
+  buffers, and the store then meets by 537 ps. In the commit unit the
+  ``o_valid`` register drives 242 pins with a 495 ps slew.
+* ABC drives the inverted clear of a slot, which feeds all 64 index units of
+  a store group, from one small buffer, so the group meets the period only
+  after its inputs are buffered.
+* The store group and the commit unit are linked as port models
+  (``syn/port_model.tcl``), written from the slack of each port, because
+  ``write_timing_model`` had not finished a group after 19 minutes. These
+  models have no hold arcs.
+* A store group built from 64 copies of a module for one index unit
+  synthesizes far faster than the sliced group. Verilator repeats the cones
+  that feed every copy and could not compile the store testbench built from
+  it, so the design keeps the sliced group.
+* The plane, the band and the whole window are timed after ``repair_design
+  -pre_placement`` has buffered the nets into their 1,024 bank and 64 row
+  models, and their rows give the figures after repair. Before repair the
+  plane and the window miss by 13,781 ps and the band by 396 ps. The repair
+  inserts 9,447 buffers in a plane and 161,097 in the whole window.
+* The buffer trees of the store and the window will change once the banks
+  and index units are placed.
+
+SD units
+~~~~~~~~
+
+The SD engine is about 483,000 generic cells (16 engines would be about
+7.7 M), so it is built from its five stages as black boxes, with its 16
+algebra units linked as a timing model. The decoder takes its 16 engines as
+the engine model. The buffers, the output unit and the decoder hold the
+macros of the SD build, whose pin loads ABC does not see when it sizes their
+drivers, so these three are also timed after OpenROAD ``repair_design``
+(``repaired.rpt``). The repair found slew
+violations on 64 nets of the buffers, 16 of the output unit and 83 of the
+decoder, and inserted no buffer. It resized 6 cells of the decoder, which
+then meets by 498 ps on the same path (6,235,145 cells). The other figures
+after repair equal those below. Every SD unit meets 450 MHz before placement.
+
+========================  ========================================================================  =========  =======  ======  ================  =======================================  ======  =========================  ==========================================================================
+Unit                      Black boxes                                                               Cells      Flops    Macros  Worst slack (ps)  Worst path                               Levels  Register to register (ps)  Make target
+========================  ========================================================================  =========  =======  ======  ================  =======================================  ======  =========================  ==========================================================================
+``msn_sd_eng_select``     none                                                                      33,810     2,580    0       858               ``i_mag`` to ``level1_r``                20      1,166                      ``make synth UNITS="msn_sd_engine msn_sd_decoder msn_sd_encoder"``
+``msn_sd_eng_syndrome``   none                                                                      6,228      417      0       962               ``i_lrp`` to ``o_synd1`` register        13      1,918                      the same
+``msn_sd_eng_algebra``    none                                                                      1,715      45       0       372               ``i_synd1`` to ``inv_cube_r``            25      1,138                      the same
+``msn_sd_eng_metric``     none                                                                      42,552     861      0       810               ``i_lrp`` to ``term_undo_r``             17      1,367                      the same
+``msn_sd_eng_extrinsic``  none                                                                      172,316    8,576    0       794               ``i_lrp`` to ``mask_r``                  16      1,385                      the same
+``msn_sd_engine``         the five stages, ``msn_sd_eng_algebra`` (model)                           340,151    31,343   0       667               ``i_half`` to ``soft_r``                 18      938                        the same
+``msn_sd_dec_buffers``    none                                                                      644,953    39,822   512     1,259             ``i_write_ext`` to macro write data      6       1,468                      ``make synth UNITS="msn_sd_dec_output msn_sd_dec_buffers msn_sd_decoder"``
+``msn_sd_dec_output``     none                                                                      139,975    11,739   128     844               ``i_decision`` to ``u_check.row_bad_r``  14      1,156                      the same
+``msn_sd_decoder``        ``msn_sd_engine`` (model), ``msn_sd_dec_buffers``, ``msn_sd_dec_output``  6,228,951  553,534  640     567               ``i_srst`` to ``o_lof_frame``            9       1,143                      ``make synth BUILD_SD=1 UNITS=msn_fec_sd``
+``msn_sd_encoder``        none                                                                      104,618    17,031   0       847               ``i_srst`` to ``o_beat_ready``           2       1,624                      ``make synth BUILD_SD=1 UNITS=msn_fec_sd``
+========================  ========================================================================  =========  =======  ======  ================  =======================================  ======  =========================  ==========================================================================
+
+The encoder is measured with its output ready slice. Every macro control pin
+of the buffers and the output unit is driven by one flop of
+``msn_sd_ram_group``, or by one AND2 that holds the macros idle in reset,
+with at most 16 macro loads. The copies carry ``(* keep *)`` so that Yosys
+does not merge them.
+
+Top level
+~~~~~~~~~
+
+Each top is timed from its own netlist, with every unit linked as the timing
+model of its own netlist, so that every path between units sees its real
+driver and load. The models of the small units come from OpenSTA
+``write_timing_model`` and keep the paths that pass through a unit. The
+decoders and their large units are modelled from the slack of each port, with
+a combinational arc for every input that reaches an output
+(``syn/port_model.tcl``). The top's own ports keep the 30% budget. Hold arcs
+are written only in the models of the small units, so hold between units is
+left to layout.
+
+==============  ============  =======  ======  ================  ================================================  ====================================================================  ==========================================
+Top             Cells         Flops    Macros  Worst slack (ps)  Worst path                                        Worst path between units (ps)                                         Make target
+==============  ============  =======  ======  ================  ================================================  ====================================================================  ==========================================
+``msn_fec_sd``  7,153,101     679,684  738     516               ``i_paddr`` through ``msn_regs`` to ``o_prdata``  978, frame builder register through ``o_pop`` into the ingress queue  ``make synth BUILD_SD=1 UNITS=msn_fec_sd``
+``msn_fec_hd``  not finished                                                                                                                                                             ``make synth UNITS=msn_fec_hd``
+==============  ============  =======  ======  ================  ================================================  ====================================================================  ==========================================
+
+The HD top has no timing figure. Its run needs the netlists and models of the
+window, the scheduler and the decoder first, and it has not finished, so the
+paths between HD units are timed only against the 30% port budget of each
+unit (known issues, Synthesis, layout and netlists).
+
+The paths between SD units that the design review names (R6-3) all meet in
+``make synth BUILD_SD=1 UNITS=msn_fec_sd``:
+
+=======================================================================================================================================  ==========
+Path                                                                                                                                     Slack (ps)
+=======================================================================================================================================  ==========
+Frame builder ``o_pop`` into the ingress queue, from a builder register (the ingress head register through ``i_head_valid`` is shorter)  978
+Register block ``o_rx_srst`` into the decoder's reset flops                                                                              1,378
+Encoder ``o_beat_ready`` slice register into the frame builder                                                                           1,585
+Deframer ``o_beat_valid`` through the decoder to ``o_lof_frame`` and the performance monitor                                             1,600
+Aligner ``o_frame_start`` through the decoder to ``o_overrun`` and the register block                                                    1,941
+=======================================================================================================================================  ==========
+
+Layout
+------
+
+``make pnr`` lays out each block in ``BLOCKS`` of ``syn/Makefile`` on its
+own. ``syn/pnr_report.tcl`` then times the routed design from
+``6_final.odb`` and its parasitics at the slow (WC) and fast (BC) corners.
+Every port has a maximum and a minimum delay. The minimum input delay
+includes 100 ps of clock latency for the launching register in the parent,
+because with an ideal clock at the port, inputs that reach a register or a
+macro pin through little logic miss hold behind the clock tree, and hold
+repair stops at its buffer limit. A block that stops after placement is timed
+from its placed database with estimated parasitics and ideal clocks, and
+still fails the target. A block that stops after global routing gives the
+flow's own report of that step (global routing parasitics, propagated clocks,
+corner of the worst path in brackets).
+
+Detailed routing runs on ``PNR_CORES`` threads (2 by default), because its
+memory grows with the thread count. The HD engine peaked at 7.9 GB on eight
+threads, the SD select stage at 10.2 GB on four, and the performance monitor
+at 4.96 GB on two. Every row below comes from the present config and SDC.
+
+==========================  ==================  ========  ==============  =======================  ======================  =====================  ==========================================
+Block                       Cells               Core use  Last step       Setup slack WC, BC (ps)  Hold slack WC, BC (ps)  Router DRC violations  Make target
+==========================  ==================  ========  ==============  =======================  ======================  =====================  ==========================================
+``msn_regs``                4,611               30%       routed          135, 491                 34, 48                  0                      ``make pnr BLOCKS=msn_regs``
+``msn_perf_mon``            11,431              50%       routed          961, 1,255               23, 44                  0                      ``make pnr BLOCKS=msn_perf_mon``
+``msn_hd_scheduler``        6,174               50%       routed          64, 517                  16, 37                  0                      ``make pnr BLOCKS=msn_hd_scheduler``
+``msn_sd_eng_algebra``      1,654               50%       routed          237, 936                 33, 56                  0                      ``make pnr BLOCKS=msn_sd_eng_algebra``
+``msn_hd_window_bank``      783                 20%       routed          1,131, 1,372             24, 25                  0                      ``make pnr BLOCKS=msn_hd_window_bank``
+``msn_hd_window_band_row``  21,774              30%       routed          729, 1,152               78, 76                  0                      ``make pnr BLOCKS=msn_hd_window_band_row``
+``msn_sd_eng_select``       35,460              50%       routed          869, 1,260               51, 50                  0                      ``make pnr BLOCKS=msn_sd_eng_select``
+``msn_sd_eng_syndrome``     6,794               50%       global routing  795 (WC)                 6 (WC)                  not routed             ``make pnr BLOCKS=msn_sd_eng_syndrome``
+``msn_hd_engine``           25,388              50%       global routing  304 (WC)                 26 (BC)                 not routed             ``make pnr BLOCKS=msn_hd_engine``
+``msn_hd_synd_group_e1``    7,627               30%       global routing  909 (WC)                 70 (WC)                 not routed             ``make pnr BLOCKS=msn_hd_synd_group_e1``
+``msn_sd_eng_metric``       42,567              50%       placed          395 (estimated, WC)      not timed               not routed             ``make pnr BLOCKS=msn_sd_eng_metric``
+``msn_hd_conflict_record``  83,818 (synthesis)  50%       synthesis       not timed                not timed               not routed             ``make pnr BLOCKS=msn_hd_conflict_record``
+==========================  ==================  ========  ==============  =======================  ======================  =====================  ==========================================
+
+* ``msn_regs`` needs the longer die edge of a 30% core use for its 1,353
+  ports, the band row for its 3,100 ports and the store index unit for its
+  1,933 ports. The window bank needs the height of its macro.
+* Hold repair added 3,016 buffers to the SD select stage, on the inputs of
+  its first sort level. Clock tree synthesis gave the HD engine 45 hold
+  buffers.
+* The store is cut into the cones of its index units only inside synthesis,
+  so there is no module for one index unit. We lay out
+  ``msn_hd_synd_group_e1``, the group with E = 1 at the product GF(2^10),
+  four syndromes, nine slots and eight beat rows. That is one index unit
+  with its slot registers, ingest chain and crossing terms. Its crossing
+  parity trees take one engine instead of 64, so the cone into the slot
+  registers is shallower than in the product group.
+* The SD syndrome stage, the HD engine and the store index unit have not
+  been through detailed routing with the present SDC, and their rows give
+  the figures after global routing.
+* The SD metric stage is placed only. Its detailed routing needs about
+  10 GB, as that of the select stage did, and has not been run.
+* The conflict record is placed globally only
+  (``PNR_STOP_msn_hd_conflict_record``), because routing 83,818 cells does
+  not fit the memory of the build machine, and global placement has not been
+  reached. Setup repair in the floorplan step starts from -413 ps on
+  ``o_record`` before any buffering, because the SDC gives a combinational
+  block an input and an output budget of 30% of the period each and leaves
+  888 ps for its paths. The step has not completed, also with repair limited
+  to the worst 5% of the failing outputs (``TNS_END_PERCENT=5``). The record
+  keeps its ``make synth`` figure.
+
+The units below are not laid out. A layout on the 24 GB build machine holds
+about 60,000 cells, and the cell counts are those of ``make synth``. Where a
+part of a unit is laid out in its place, the table names it. The SD builds of
+the shared units are not laid out either.
+
+=========================  =====================  =============================================================================================
+Unit                       Cells                  Laid out in its place
+=========================  =====================  =============================================================================================
+``msn_fec_hd``             not synthesized whole  none
+``msn_fec_sd``             7,153,101              none
+``msn_hd_syndrome_store``  6,675,221              none
+``msn_hd_synd_group``      667,427                ``msn_hd_synd_group_e1``
+``msn_hd_synd_commit``     544,692                none
+``msn_hd_engine_array``    3,130,746              ``msn_hd_engine``, ``msn_hd_conflict_record``
+``msn_hd_window``          3,352,282              none
+``msn_hd_window_plane``    631,057                ``msn_hd_window_bank``
+``msn_hd_window_band``     1,290,293              ``msn_hd_window_band_row``
+``msn_hd_window_out``      290,540                none
+``msn_hd_encoder``         815,789                none
+``msn_frame_builder``      192,144                none
+``msn_rx_egress``          143,526                none
+``msn_rx_deframer``        130,118                none
+``msn_rx_aligner``         123,592                none
+``msn_tx_ingress``         104,523                none
+``msn_tx_gearbox``         93,175                 none
+``msn_sd_decoder``         6,228,951              none
+``msn_sd_dec_buffers``     644,953                none
+``msn_sd_dec_output``      139,975                none
+``msn_sd_engine``          340,151                ``msn_sd_eng_select``, ``msn_sd_eng_syndrome``, ``msn_sd_eng_algebra``, ``msn_sd_eng_metric``
+``msn_sd_eng_extrinsic``   172,316                none
+``msn_sd_encoder``         104,618                none
+=========================  =====================  =============================================================================================
+
+The receive latency unit and the PRBS checker (1,128 and 11,839 cells in the
+gate-level check) are small enough but are not in the layout list.
+
+Gate-level reset check
+----------------------
+
+``make gls`` simulates each unit netlist that ``make synth`` left in its work
+folder (``build/syn``, or ``build/syn_sd`` with ``BUILD_SD=1``) in Icarus,
+with the ASAP7 cell models, the netlists of its black boxes linked, and a
+model of ``fakeregfile_128x64`` at the pins of its Liberty view
+(``dv/tb/gls/``). Every flop and macro word starts X. The inputs are held at
+0 and the ready inputs at 1, the clock runs, and ``i_rst_n`` is low for one
+cycle, because the specification gives no minimum reset length. Every control
+output must then be 0 or 1 in each of the 16 cycles after the release.
+Control outputs are all outputs except the payload and the fields that a
+valid qualifies, which ``dv/tb/gls/run_gls.py`` lists per unit. The line of a
+unit also names the data outputs that were still X.
+
+Icarus needs about 10.5 kB per cell to compile a netlist, more than it needs
+to run it, and the SD deframer (263,811 cells) peaked at 2.76 GB. Units above
+270,000 cells, black boxes included, do not fit in 3 GB and are not run. A
+unit of ``GLS_UNITS`` without a netlist, a netlist that does not compile or
+simulate, and a unit over ``GLS_MAX_CELLS`` fail the target, so ``make gls``
+fails in both builds while their large units are listed.
+
+Cells here are those of the netlist that the check reads, standard cells and
+macros, black boxes included. A unit that ``make synth`` repairs has fewer
+here than in the synthesis tables, which give its figures after repair. Time
+is compile and simulation.
+
+==========================  =====  ===================  =======================  ========  ================  =======================
+Unit                        Build  Cells                Result                   Time (s)  Peak memory (MB)  Make target
+==========================  =====  ===================  =======================  ========  ================  =======================
+``msn_regs``                HD     3,470                pass                     1         53                ``make gls``
+``msn_perf_mon``            HD     10,245               pass                     4         121               ``make gls``
+``msn_tx_ingress``          HD     104,587              pass                     48        1,056             ``make gls``
+``msn_frame_builder``       HD     192,144              pass                     107       1,967             ``make gls``
+``msn_hd_encoder``          HD     815,789 (synthesis)  not run, too large                                   ``make gls``
+``msn_tx_gearbox``          HD     93,175               pass                     24        1,007             ``make gls``
+``msn_rx_aligner``          HD     123,592              pass                     36        1,218             ``make gls``
+``msn_rx_deframer``         HD     130,118              pass                     50        1,389             ``make gls``
+``msn_rx_egress``           HD     143,560              pass                     49        1,463             ``make gls``
+``msn_rx_latency``          HD     1,128                pass                     1         31                ``make gls``
+``msn_prbs_checker``        HD     11,839               pass                     4         159               ``make gls``
+``msn_hd_scheduler``        HD     6,470                pass                     2         84                ``make gls``
+``msn_hd_engine``           HD     25,591               pass                     10        274               ``make gls``
+``msn_hd_conflict_record``  HD     83,818               pass, no control output  40        856               ``make gls``
+``msn_hd_engine_array``     HD     3,130,746            not run, too large                                   ``make gls``
+``msn_hd_synd_group``       HD     619,238              not run, too large                                   ``make gls``
+``msn_hd_synd_commit``      HD     544,692              not run, too large                                   ``make gls``
+``msn_hd_syndrome_store``   HD     6,245,466            not run, too large                                   ``make gls``
+``msn_hd_window_bank``      HD     608                  pass, no control output  1         27                ``make gls``
+``msn_hd_window_band_row``  HD     20,153               pass, no control output  6         213               ``make gls``
+``msn_hd_window_plane``     HD     622,634              not run, too large                                   ``make gls``
+``msn_hd_window_band``      HD     1,290,115            not run, too large                                   ``make gls``
+``msn_regs``                SD     3,096                pass                     1         51                ``make gls BUILD_SD=1``
+``msn_perf_mon``            SD     10,245               pass                     3         121               ``make gls BUILD_SD=1``
+``msn_tx_ingress``          SD     104,587              pass                     40        1,056             ``make gls BUILD_SD=1``
+``msn_frame_builder``       SD     192,145              pass                     86        1,968             ``make gls BUILD_SD=1``
+``msn_sd_encoder``          SD     104,618              pass                     39        1,141             ``make gls BUILD_SD=1``
+``msn_tx_gearbox``          SD     71,234               pass                     18        767               ``make gls BUILD_SD=1``
+``msn_rx_aligner``          SD     40,171               pass                     13        444               ``make gls BUILD_SD=1``
+``msn_rx_deframer``         SD     263,811              pass                     129       2,763             ``make gls BUILD_SD=1``
+``msn_sd_eng_select``       SD     33,810               pass, no control output  9         375               ``make gls BUILD_SD=1``
+``msn_sd_eng_syndrome``     SD     6,228                pass, no control output  2         87                ``make gls BUILD_SD=1``
+``msn_sd_eng_algebra``      SD     1,715                pass, no control output  1         37                ``make gls BUILD_SD=1``
+``msn_sd_eng_metric``       SD     42,552               pass, no control output  17        466               ``make gls BUILD_SD=1``
+``msn_sd_eng_extrinsic``    SD     172,316              pass, no control output  70        1,727             ``make gls BUILD_SD=1``
+``msn_sd_engine``           SD     340,151              not run, too large                                   ``make gls BUILD_SD=1``
+``msn_sd_dec_buffers``      SD     645,465              not run, too large                                   ``make gls BUILD_SD=1``
+``msn_sd_dec_output``       SD     140,103              pass                     64        1,545             ``make gls BUILD_SD=1``
+``msn_rx_egress``           SD     115,088              pass                     41        1,180             ``make gls BUILD_SD=1``
+``msn_rx_latency``          SD     1,143                pass                     1         31                ``make gls BUILD_SD=1``
+``msn_prbs_checker``        SD     11,839               pass                     4         159               ``make gls BUILD_SD=1``
+``msn_sd_decoder``          SD     6,229,591            not run, too large                                   ``make gls BUILD_SD=1``
+==========================  =====  ===================  =======================  ========  ================  =======================
+
+* ``o_rx_tuser`` is a control output. The egress FIFO resets it, so that it
+  is known before the first client word.
+* The window output unit (290,540 cells in ``make synth``), the whole
+  window, the HD decoder and both tops are larger than the limit and are
+  not run. The HD encoder row gives its ``make synth`` count.
+* The netlists are those of ``make synth`` of this RTL.
+* No top-level test has run on a synthesized netlist, because each top is
+  several million cells.
