@@ -3,19 +3,17 @@ Design review
 
 The plan was reviewed before design work with only the requirements and the
 plan at hand. Concrete cases were worked through it, and only faults that a
-case could show were reported. A second reading of the plan found five more
-cases (R2 rows), and specifying the receive mode change found R3-1. A reading
-of the HD decoder once it was in the receive path found the R4 rows, and the
-DR-1 stress test found R5-1. A long burst at full SD line rate found R6-1,
-and synthesis of the syndrome store found R6-2 and R6-3.
+case could show were kept (DR rows). Later rows came from a second reading of
+the plan (R2), the specification of the receive mode change (R3-1), a reading
+of the HD decoder in the receive path (R4), the DR-1 stress test (R5-1), a
+long burst at full SD line rate (R6-1) and synthesis of the syndrome store
+(R6-2 and R6-3).
 
-The table keeps each failing case, its severity, the fix now in the
-specification and the tests or runs that reach it. Where part of a case is
-reached by no test, the row says that it is not covered. A named test runs in
-``make test`` unless the row names another target, and every HD top-level
-test runs at the product size of 64 engines. The known issues document gives
-the result of the last full run, names any test that fails, and the test
-plan says which targets run outside CI.
+Each row gives the failing case, its severity, the fix and the tests or runs
+that reach it. Where part of a case is reached by no test, the row says so.
+Every HD top-level test runs at the product size of 64 engines. The test plan
+gives the make target that runs each named test, and the known issues name
+any test that fails.
 
 .. list-table::
    :header-rows: 1
@@ -27,9 +25,9 @@ plan says which targets run outside CI.
      - Fix
      - Test or run
    * - DR-1
-     - m = 256, W = 5, 3 passes: a pass is 16 slots but the engine pipeline is
-       about 20 cycles, so a component is read again before its first commit
-       lands and the same bits are flipped back.
+     - At m = 256, W = 5 and three passes, a pass is 16 slots but the engine
+       pipeline is about 20 cycles, so a component is read again before its
+       first commit lands and the same bits are flipped back.
      - serious
      - Each decode records the positions committed into its component from
        its read cycle to its commit and is dropped on a match or on more than
@@ -58,7 +56,7 @@ plan says which targets run outside CI.
        allow.
      - serious
      - Banks by index mod 128, valid bits in flops instead of SRAM clears,
-       a port table per bank.
+       and a port table per bank.
      - ``tb_msn_hd_window`` carries the bank-port assertion. CI runs it at
        E = 64 with the commit patterns of the worst legal configuration of
        every m (m = 256 W 7/2, 320 W 5/4, 384 W 7/3, 448 W 8/3, 512 W 6/5)
@@ -69,8 +67,8 @@ plan says which targets run outside CI.
        an m x m buffer.
      - serious
      - 64 x 64 column-flip tiles and a double-buffered 64-row band.
-     - ``tb_msn_hd_window``: flips in every tile of both planes and every
-       band position, output checked against a behavioural window.
+     - ``tb_msn_hd_window`` flips bits in every tile of both planes and every
+       band position and checks the output against a behavioural window.
    * - DR-5
      - Output at the period boundary cannot wait for late commits, and a late
        commit lands in the arriving block as a phantom flip.
@@ -98,42 +96,42 @@ plan says which targets run outside CI.
      - A mode change from m = 512 to m = 256 leaves about 933 client words
        with nowhere to go.
      - serious
-     - Eight drain frames with a countdown, the receiver switches on two
-       agreeing countdown headers, tready holds the client.
+     - Eight drain frames carry a countdown. The receiver switches on two
+       agreeing countdown headers, and tready holds the client.
      - ``tx_backpressure`` changes m = 512 to m = 256 and checks the drain and
        the bound on the ``o_tx_tready`` hold. ``tb_msn_rx_deframer`` checks
        the receive switch on agreeing countdown headers, and ``rx_mode_gap``
        receives a normal countdown at the top level. The looped mode changes
        (``irq``, ``rx_cfg_traffic``) change t at one m, and
        ``rx_mode_loop_512_256`` loops back a change from m = 512 to m = 256
-       under 400 Gb/s of traffic at 1e-4: one receive switch without a loss,
-       the client hold within the drain, and every word, mark and counter
-       against the decoder model.
+       under 400 Gb/s of traffic at 1e-4 and checks one receive switch
+       without a loss, the client hold within the drain, and every word, mark
+       and counter against the decoder model.
    * - DR-8
      - A mode taken from one CRC-protected header fails lock at high error
        rates and causes spurious mode changes.
      - serious
-     - Presync checks all five frame lengths, header fields carry a 3-error
-       correcting code, mode changes only by countdown.
-     - Header code: ``test_model.py``, ``check_tx.py`` and
-       ``tb_msn_rx_deframer``. Lock time: ``rx_lock_*`` (at most 1.15 frames)
-       and ``tb_msn_rx_aligner``. Header errors: ``rx_case_hdr_err``. Lock
-       under line errors: every decoder loopback must lock within six frames
-       and 2,000 cycles, at up to 6e-3 in ``make test`` and 1.2e-2 in
+     - Presync checks all five frame lengths. The header fields carry a code
+       that corrects three errors, and the mode changes only by countdown.
+     - ``test_model.py``, ``check_tx.py`` and ``tb_msn_rx_deframer`` check
+       the header code, ``rx_lock_*`` (at most 1.15 frames) and
+       ``tb_msn_rx_aligner`` the lock time, and ``rx_case_hdr_err`` header
+       errors. Every decoder loopback must lock within six frames and 2,000
+       cycles under line errors, at up to 6e-3 in ``make test`` and 1.2e-2 in
        ``make test-dec-full``, and ``make longrun`` kept lock at 2e-2. The
        lock time is measured on clean lines only.
    * - DR-9
      - C = min(level, S) exceeds what the egress drains after a line stall.
      - serious
-     - C = min(level, S, C_max), PRBS fills C_max slots.
+     - C = min(level, S, C_max), and the PRBS payload fills C_max slots.
      - ``tx_stall`` (500-cycle line stall, every C checked against C_max by
        ``check_tx.py``), ``tx_prbs``.
    * - DR-10
      - After a slip, blocks from before the loss and after the relock form a
        pair and miscorrect.
      - serious
-     - A pair needs consecutive indices and no loss between; the period timer
-       flywheels; W applies only to an empty window.
+     - A pair needs consecutive indices and no loss between them. The period
+       timer flywheels, and W applies only to an empty window.
      - ``dec_dr10_slip`` (a 3-bit slip at m = 256 with blocks in the window,
        output and counters against the decoder model). ``tb_msn_hd_scheduler``
        checks pair existence and the flywheel across a loss
@@ -152,7 +150,7 @@ plan says which targets run outside CI.
      - A tolerance of 3 errors gives a false loss of frame about every 1.2 s
        at a BER of 2e-2.
      - minor
-     - Tolerance register, 6 by default.
+     - A tolerance register, 6 by default.
      - Register reset value in ``regs_reset``. ``make longrun`` (outside CI)
        ran 50,000 frames at m = 256 with TOL = 6 at 1e-4, the rate of
        ``rx_loopback_ber``, and again at 2e-2, with no loss of frame. The
@@ -170,14 +168,14 @@ plan says which targets run outside CI.
    * - DR-14
      - An SD line at full rate delivers frames faster than the decoder.
      - minor
-     - Minimum SD frame spacing of 124 cycles, overrun counted and the block
-       passed undecoded.
+     - The SD frame spacing has a minimum of 124 cycles. An overrun is counted
+       and its block passed undecoded.
      - ``sd_overrun`` (three frames at full line rate, ``CNT_SD_OVERRUN`` and
        the undecoded blocks marked, against the model) and ``sd_pace124``.
        ``tb_msn_sd_decoder`` has one overrun at a 110-cycle spacing.
    * - R2-1
-     - m = 256, t = 4 at a BER of 5e-3: a header with four errors leaves its
-       frame without an index, so neither neighbouring pair forms and the
+     - At m = 256, t = 4 and a BER of 5e-3, a header with four errors leaves
+       its frame without an index, so neither neighbouring pair forms and the
        block is output with hundreds of raw errors.
      - serious
      - While alignment holds, an undecodable header's index, mode and chain
@@ -187,20 +185,21 @@ plan says which targets run outside CI.
        ``rx_case_hdr_err``). ``tb_msn_hd_scheduler`` checks that the frames
        with a header error (one in eight) keep their pairs, and
        ``rx_case_hdr_err`` checks five header errors at m = 256, t = 3 against
-       the decoder model. ``rx_hdr_predict`` runs the case itself: a
+       the decoder model. ``rx_hdr_predict`` runs the case itself, with a
        four-error header at m = 256, t = 4 between blocks with errors at
-       6e-3, whose block keeps both pairs, is corrected and leaves marked
-       with the block before it, against the decoder model.
+       6e-3. Its block keeps both pairs, is corrected and leaves marked with
+       the block before it, against the decoder model.
    * - R2-2
-     - W = 7, 2 passes changed to W = 5, 3 passes: passes apply at once but W
-       waits for an empty window, so three passes run over six pairs and
-       overflow the period.
+     - When W = 7 with two passes is changed to W = 5 with three, the passes
+       apply at once but W waits for an empty window, so three passes run
+       over six pairs and overflow the period.
      - serious
      - A commit that changes W holds its passes too, and both apply together
        once the window is empty.
-     - ``tb_msn_hd_scheduler`` (scenario ``mode_change``: W = 7 with two
-       passes changed to W = 5 with three at frame 8, held until the mode
-       change at frame 20, ``RX_CFG_WAIT`` checked every cycle).
+     - ``tb_msn_hd_scheduler`` (scenario ``mode_change``, where W = 7 with
+       two passes is changed to W = 5 with three at frame 8 and held until
+       the mode change at frame 20, with ``RX_CFG_WAIT`` checked every
+       cycle).
        ``rx_cfg_traffic`` commits a W change under traffic, checks that the
        old set stays active with ``STATUS.RX_CFG_WAIT`` set until the window
        is empty, and checks the output against the decoder model.
@@ -208,28 +207,28 @@ plan says which targets run outside CI.
      - The first block of a chain never gets row decoding, because its
        all-zero predecessor is never received.
      - serious
-     - A chain-start block forms a pair with a virtual all-zero predecessor;
-       a position found in the zero half fails the decode.
+     - A chain-start block forms a pair with a virtual all-zero predecessor,
+       and a position found in the zero half fails the decode.
      - The engine input ``i_zero_column`` carries it (``tb_msn_hd_engine``).
        ``tb_msn_hd_scheduler`` checks the flag on the pairs of chain-start
        blocks. ``tb_msn_hd_engine_array`` decodes the rows of every
        chain-start block of its random chains and fails a decode that lands
-       in the zero half. Top level: ``rx_chain_start_rows`` (three errors in
-       column 5 of the first t = 2 block after a countdown at m = 256,
-       corrected by its rows, against the decoder model).
+       in the zero half. At the top level, ``rx_chain_start_rows`` puts three
+       errors in column 5 of the first t = 2 block after a countdown at
+       m = 256, which its rows correct, against the decoder model.
    * - R2-4
      - After a loss at m = 512, a relock at m = 256 lets new blocks overwrite
        old blocks that have not left the window.
      - serious
      - After a loss no new block enters until the last pre-loss block has
-       left; window and timer restart at the next frame start, skipped frames
-       are counted.
+       left. The window and the timer restart at the next frame start, and
+       skipped frames are counted.
      - ``tb_msn_hd_scheduler`` drops blocks after a loss until the window is
        empty and counts the skipped frames (``m512_w7_loss``,
        ``m256_w5_loss``). ``rx_case_loss_block`` and ``dec_dr10_slip`` check
        a loss with blocks in the window against the decoder model, each
        relocking in the same mode. ``rx_relock_shorter`` restarts the far end
-       from m = 512 into m = 256 at W = 7 without a drain: the old blocks
+       from m = 512 into m = 256 at W = 7 without a drain. The old blocks
        leave whole, the new blocks that arrive before the window has emptied
        are skipped, and words, marks and ``CNT_LOF_FRAMES`` match the
        decoder model.
@@ -242,7 +241,7 @@ plan says which targets run outside CI.
      - ``tx_backpressure`` and ``tx_commit_frame`` (commit during a drain,
        checked by ``check_tx.py``), and ``tb_msn_frame_builder``.
    * - R3-1
-     - A t change at one m with fewer than two drain headers decoded: the
+     - t changes at one m and fewer than two drain headers are decoded. The
        alignment holds, every new-mode header is a header error and the
        receiver stays in the old mode for good.
      - serious
@@ -253,9 +252,9 @@ plan says which targets run outside CI.
        in the window are discarded like drain blocks.
      - ``tb_msn_rx_deframer`` (one drain header left at each drain value, with
        the first new header decoded or lost, none left, one lost, and a
-       far-end restart into another t). Top level: ``rx_mode_lost_countdown``
-       (switch by one drain header, and by two adjacent headers) and
-       ``rx_mode_t_rise``.
+       far-end restart into another t). At the top level,
+       ``rx_mode_lost_countdown`` switches by one drain header and by two
+       adjacent headers, and ``rx_mode_t_rise`` runs the t change.
    * - R4-1
      - t rises at one m and W + 1 or more new frames pass without two
        adjacent decoded headers. The new-mode blocks that leave before the
@@ -268,7 +267,8 @@ plan says which targets run outside CI.
        ``CNT_UNCORR``). The scheduler takes the mark from the block's header
        error flag.
      - ``tb_msn_hd_scheduler`` (one frame in eight with a header error, mark
-       checked at every output start). Top level: ``rx_mode_t_rise``.
+       checked at every output start) and, at the top level,
+       ``rx_mode_t_rise``.
    * - R4-2
      - The first header of a new mode is split over two line words with a
        long gap between them. The header decision comes after the old
@@ -283,10 +283,10 @@ plan says which targets run outside CI.
        output has started since the frame start.
      - ``tb_msn_rx_deframer`` checks the decision cycle of 2,199 headers,
        with and without line gaps. ``tb_msn_hd_scheduler`` (scenario
-       ``split_header``: gaps of 50 and 60 cycles inside a header of the same
-       mode and inside the first header of a new t, outputs and discards
-       against the testbench's schedule). Top level:
-       ``rx_mode_split_header``, ``rx_mode_gap``.
+       ``split_header``) puts gaps of 50 and 60 cycles inside a header of the
+       same mode and inside the first header of a new t, and checks outputs
+       and discards against the testbench's schedule. At the top level,
+       ``rx_mode_split_header`` and ``rx_mode_gap``.
    * - R4-3
      - A loss declared after the deframer's header decision would let the
        block of the loss frame through.
@@ -295,13 +295,13 @@ plan says which targets run outside CI.
        nothing. The loss is flagged with the word that ends the alignment
        word, so it always reaches the deframer before that frame's header
        decision. ``a_loss_before_decision`` checks it.
-     - ``tb_msn_rx_deframer`` (loss two words after a frame start). Top
-       level: ``rx_case_loss_block``, ``rx_case_loss5``.
+     - ``tb_msn_rx_deframer`` (loss two words after a frame start) and, at
+       the top level, ``rx_case_loss_block`` and ``rx_case_loss5``.
    * - R4-4
-     - Unchecked contracts: the window store has no read-modify-write
-       forwarding, ``LATENCY`` takes the payload count one cycle after
-       ``o_block_out``, and crossings into an entry cleared by a chain
-       restart are dropped for L_D + 2 cycles.
+     - Three contracts were not checked. The window store has no
+       read-modify-write forwarding, ``LATENCY`` takes the payload count one
+       cycle after ``o_block_out``, and crossings into an entry cleared by a
+       chain restart are dropped for L_D + 2 cycles.
      - minor
      - Assertion ``flip_word_spacing_a`` in the window store on its commit
        inputs, assertions ``a_count_after_block_out`` and ``a_count_held`` in
@@ -334,12 +334,12 @@ plan says which targets run outside CI.
        another flag from the deframer and still has to mark when that
        header is late.
      - ``tb_msn_hd_scheduler`` (one frame in eight with a header error, the
-       mark of the block before it checked at every output start). Top
-       level: ``rx_mode_restart_hdr_err`` (m = 320, t = 2 to t = 4 without a
-       drain, the wrong pair's decodes leave six flipped bits in one row of
-       the last old block with zero syndromes, switch after that block has
-       left; words and marks against the decoder model and every unmarked
-       word against the words sent).
+       mark of the block before it checked at every output start). At the
+       top level, ``rx_mode_restart_hdr_err`` changes m = 320 from t = 2 to
+       t = 4 without a drain. The wrong pair's decodes leave six flipped bits
+       in one row of the last old block with zero syndromes, and the switch
+       comes after that block has left. Words and marks are checked against
+       the decoder model and every unmarked word against the words sent.
    * - R5-1
      - A row decode of pair k and a column decode of pair k+1 both find the
        error at bit b within L_D cycles of each other. The first commits b,
@@ -354,14 +354,15 @@ plan says which targets run outside CI.
        recordings, still drop the decode. The engine array masks the commit
        per position at the decision cycle, and only drops count in
        ``CNT_DECODE_DROP``.
-     - ``tb_msn_hd_engine_array``: the DR-2 claim in both orders and in the
-       same-cycle read, each with one more own flip that commits alone,
-       repeats of one component with and without a discard, a recording that
-       is not its own, and the decision driven directly with doubles and a
-       third recording after a double. Assertion ``a_commit_unchanged``.
-       Top level: ``dec_dr1_256_4``, ``dec_dr2_flight`` and
-       ``dec_dr2_same`` at E = 64 match the decoder model bit for bit under
-       this rule, and ``dec_dr1_256_4`` drops 3,805 of 30,946 decodes (12%).
+     - ``tb_msn_hd_engine_array`` drives the DR-2 claim in both orders and
+       in the same-cycle read, each with one more own flip that commits
+       alone, repeats of one component with and without a discard, a
+       recording that is not its own, and the decision driven directly with
+       doubles and a third recording after a double, under the assertion
+       ``a_commit_unchanged``. At the top level, ``dec_dr1_256_4``,
+       ``dec_dr2_flight`` and ``dec_dr2_same`` at E = 64 match the decoder
+       model bit for bit under this rule, and ``dec_dr1_256_4`` drops 3,805
+       of 30,946 decodes (12%).
    * - R6-1
      - An SD line at full rate for more than three frames (frame starts 102
        or 103 cycles apart). Passed blocks kept the 112-cycle spacing of the
@@ -381,10 +382,10 @@ plan says which targets run outside CI.
      - ``tb_msn_sd_decoder`` (two decoded blocks, then 20 frames at 102 and
        103 cycles with the earliest first beats, then six at 124 cycles,
        every block and its latency against the model's decoded or hard
-       output, and the model's schedule of a burst). Top level:
-       ``sd_overrun_long`` and ``sd_overrun_long_clean`` on two seeds (20
-       frame starts at full rate, then 24 at the 200 Gb/s pace, every block,
-       mark and counter against the model).
+       output, and the model's schedule of a burst). At the top level,
+       ``sd_overrun_long`` and ``sd_overrun_long_clean`` run on two seeds
+       with 20 frame starts at full rate, then 24 at the 200 Gb/s pace, and
+       check every block, mark and counter against the model.
    * - R6-2
      - The engine takes the logarithm of each error location to give its
        position, and the store's commit unit turned every position back into
@@ -408,9 +409,10 @@ plan says which targets run outside CI.
        a nonzero element), ``tb_msn_hd_engine_array`` and store assertion
        ``a_element_of_position``, ``make formal`` (store proof with the
        element as an input under contract) and the ``dec_`` tests at E = 64.
-       Synthesis: ``make synth UNITS=msn_hd_synd_commit`` (544,692 cells,
-       711 ps of slack), and the whole store
-       (``UNITS=msn_hd_syndrome_store``, 537 ps after repair, 47 ps before).
+       ``make synth UNITS=msn_hd_synd_commit`` gives the commit unit 544,692
+       cells and 711 ps of slack, and ``make synth
+       UNITS=msn_hd_syndrome_store`` gives the whole store 537 ps after
+       repair (47 ps before).
    * - R6-3
      - Every unit is timed on its own with 30% of the period on each port, so
        a path that crosses units is never timed with its real driver and
@@ -433,7 +435,9 @@ plan says which targets run outside CI.
        ``o_pop`` path and the decoder's reset and frame start paths to its
        counter outputs are timed end to end.
      - ``tx_*``, ``rx_srst``, ``rx_rate_*`` and the SD rate, transmit reset
-       and commit tests, ``make formal`` (beat slice). ``make synth
-       BUILD_SD=1 UNITS=msn_fec_sd``: no failing path, 978 ps on the worst
-       path between units (``o_pop`` into the ingress queue). The HD top
-       has not been timed (known issues, Synthesis and layout).
+       and commit tests, and ``make formal`` (beat slice). ``make synth
+       BUILD_SD=1 UNITS=msn_fec_sd`` finds no failing path, with 978 ps on
+       the worst path between units (``o_pop`` into the ingress queue). The
+       HD top (``make synth UNITS=msn_fec_hd``) has not been timed yet, so the
+       paths between HD units are timed only with the 30% port budgets
+       (known issues, Synthesis, layout and netlists).
