@@ -66,6 +66,13 @@ UNIT_TESTS := $(filter-out $(SD_UNIT_TESTS) $(SD_ONLY_TESTS),$(basename $(notdir
 
 all: lint test elab
 
+# Top-level test lists. make test runs the CI lists, and make regress runs every list of a build.
+HD_TESTS := dv/tests/tests.txt
+SD_TESTS := dv/tests/tests_sd.txt
+HD_DEC_FULL_TESTS := dv/tests/tests_dec_full.txt
+HD_REGRESS_TESTS := $(HD_TESTS) dv/tests/tests_regress.txt $(HD_DEC_FULL_TESTS)
+SD_REGRESS_TESTS := $(SD_TESTS) dv/tests/tests_sd_regress.txt
+
 include dv/coverage/coverage.mk
 
 # LINT
@@ -229,12 +236,12 @@ $(BUILD)/unit/%/run.ok: dv/tb/unit/%.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F) 
 
 top: $(BUILD)/top/Vtb_msn_fec_hd $(BUILD)/cases/done
 	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top --cases $(BUILD)/cases --jobs $(SIM_JOBS) \
-	  dv/tests/tests.txt
+	  $(HD_TESTS)
 
 # The lowest and highest error rate of every mode over 100 frames (outside CI)
 test-dec-full: $(BUILD)/top/Vtb_msn_fec_hd $(BUILD)/cases/done
 	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top --cases $(BUILD)/cases --jobs $(SIM_JOBS) \
-	  dv/tests/tests_dec_full.txt
+	  $(HD_DEC_FULL_TESTS)
 
 # Receive cases too large to commit
 $(BUILD)/cases/done: dv/model/gen_cases.py dv/model/gen_mode_cases.py dv/model/msn_model.py \
@@ -255,13 +262,37 @@ $(BUILD)/top/Vtb_msn_fec_hd: $(TB_SOURCES) $(HD_SIM_VLT) $(COV_DEPS) $(COV_HD_FI
 SD_TB_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh) $(SD_F) dv/tb/tb_sd.f
 
 top-sd: $(BUILD)/top_sd/Vtb_msn_fec_sd
-	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top_sd --jobs $(SIM_JOBS) dv/tests/tests_sd.txt
+	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top_sd --jobs $(SIM_JOBS) $(SD_TESTS)
 
 $(BUILD)/top_sd/Vtb_msn_fec_sd: $(SD_TB_SOURCES) $(SD_SIM_VLT) $(COV_DEPS)
 	mkdir -p $(BUILD)/top_sd
 	$(VERILATOR_HIER) $(VERILATOR_SD_HIER) -f $(SD_F) -f dv/tb/tb_sd.f --top-module tb_msn_fec_sd \
 	  -Mdir $(BUILD)/top_sd > $(BUILD)/top_sd/build.log
 	$(call HIER_MAKE,$(BUILD)/top_sd,tb_msn_fec_sd,)
+
+# REGRESSION (outside CI)
+# Every top-level test of both builds on the testbenches of make test. The lists of a build are joined
+# into one run, so that the longest tests of all of them start first, and a name given twice stops
+# the target before anything runs. The SD tests run after the HD tests, and both always run to the
+# end. A failure listed in dv/tests/known_failures.txt does not fail the target.
+REGRESS_DIR := $(BUILD)/regress
+
+.PHONY: regress
+
+regress: $(BUILD)/top/Vtb_msn_fec_hd $(BUILD)/top_sd/Vtb_msn_fec_sd $(BUILD)/cases/done
+	mkdir -p $(REGRESS_DIR)
+	cat $(HD_REGRESS_TESTS) > $(REGRESS_DIR)/tests_hd.txt
+	cat $(SD_REGRESS_TESTS) > $(REGRESS_DIR)/tests_sd.txt
+	for list in tests_hd tests_sd; do \
+	  repeated=$$(awk '!/^#/ && NF {print $$1}' $(REGRESS_DIR)/$$list.txt | sort | uniq -d); \
+	  test -z "$$repeated" || { echo "$$list: tests listed twice: $$repeated"; exit 1; }; \
+	done
+	set -o pipefail; status=0; \
+	$(PYTHON) dv/run_tests.py --sim $(BUILD)/top/Vtb_msn_fec_hd --build $(BUILD)/top --cases $(BUILD)/cases \
+	  --jobs $(SIM_JOBS) $(REGRESS_DIR)/tests_hd.txt | tee $(REGRESS_DIR)/hd.log || status=1; \
+	$(PYTHON) dv/run_tests.py --sim $(BUILD)/top_sd/Vtb_msn_fec_sd --build $(BUILD)/top_sd --jobs $(SIM_JOBS) \
+	  $(REGRESS_DIR)/tests_sd.txt | tee $(REGRESS_DIR)/sd.log || status=1; \
+	exit $$status
 
 # CONFLICT RULES (outside CI)
 # Both conflict rules of the HD decoder model on the same generated frames, 1,000 frames per setting.

@@ -27,13 +27,13 @@ $(COV_STAMP):
 	rm -f $(BUILD)/coverage_*.stamp
 	touch $@
 
-# Coverage databases the report must find
+# Coverage databases the report must find, of the CI lists only (make regress runs more)
 test_names = $(shell awk '!/^\#/ && NF {print $$1}' $(1))
 COV_DATS := \
   $(foreach test,$(UNIT_TESTS) $(SD_UNIT_TESTS) tb_msn_hd_window_e16,$(BUILD)/unit/$(test)/coverage_seed1.dat) \
   $(foreach seed,$(SD_DECODER_SEEDS),$(BUILD)/unit/tb_msn_sd_decoder/coverage_seed$(seed).dat) \
-  $(foreach test,$(call test_names,dv/tests/tests.txt),$(BUILD)/top/$(test)/coverage.dat) \
-  $(foreach test,$(call test_names,dv/tests/tests_sd.txt),$(BUILD)/top_sd/$(test)/coverage.dat)
+  $(foreach test,$(call test_names,$(HD_TESTS)),$(BUILD)/top/$(test)/coverage.dat) \
+  $(foreach test,$(call test_names,$(SD_TESTS)),$(BUILD)/top_sd/$(test)/coverage.dat)
 
 COV_REPORT = $(PYTHON) dv/coverage/coverage_report.py --out $(COV_DIR) --target $(COV_TARGET) \
   --exclusions dv/coverage/exclusions.txt --cover-points dv/coverage/cover_points.txt \
