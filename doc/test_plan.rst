@@ -11,11 +11,12 @@ from the galois package, never from the design.
 All tests are self-checking, use fixed seeds, run with assertions on and start
 from a random initial state (``+verilator+rand+reset+2``). Every testbench has
 a cycle watchdog that fails the test. ``make test`` runs the model self-tests,
-the unit tests and the top-level tests. Every HD top-level test runs on one
-testbench build with the product's 64 engines, from one list. A test that
-relies on the engine count carries ``+engines=64``, and the testbench stops it
-on a build with another count. ``make test-dec-full`` runs the rest of the
-decoder error rates on the same build, outside CI.
+the unit tests and the top-level tests of the CI lists. ``make regress`` runs
+every top-level test of both builds outside CI (see CI and regression). Every
+HD top-level test runs on one testbench build with the product's 64 engines. A
+test that relies on the engine count carries ``+engines=64``, and the
+testbench stops it on a build with another count. ``make test-dec-full`` runs
+the rest of the decoder error rates on the same build, outside CI.
 
 In ``make test`` the HD top-level testbench needs about 1.7 GB and from
 about 8 minutes on an idle machine to half an hour on a loaded one to build.
@@ -153,8 +154,9 @@ Unit testbenches
 Top-level tests
 ---------------
 
-The list is ``dv/tests/tests.txt``. Transmit tests are checked after the run
-by ``check_tx.py``.
+The tests are listed in ``dv/tests/tests.txt``, which CI runs, and in
+``dv/tests/tests_regress.txt``, which only ``make regress`` runs. Transmit
+tests are checked after the run by ``check_tx.py``.
 
 .. list-table::
    :header-rows: 1
@@ -488,10 +490,11 @@ Test                Rate    Uncorrectable blocks  Output bit errors
 ``dec_512_4_7e3``   7e-3    115                   112,010
 ==================  ======  ====================  =================
 
-``make test`` runs the middle rate of each mode. The lowest and highest rates
-are listed in ``dv/tests/tests_dec_full.txt`` and run with ``make
-test-dec-full``, outside CI. A run takes 47 s to 288 s with its model
-check, and the 30 runs take about 20 minutes at eight jobs with the build.
+``make test`` runs the middle rate at m = 256, t = 4, and ``make regress``
+runs it in every mode. The lowest and highest rates are listed in
+``dv/tests/tests_dec_full.txt`` and run with ``make test-dec-full`` and ``make
+regress``, outside CI. A run takes 47 s to 288 s with its model check, and the
+30 runs take about 20 minutes at eight jobs with the build.
 
 Tests with a legal receive set
 ------------------------------
@@ -556,8 +559,8 @@ at E = 64:
        the testbench follows the rules of the specification on every client
        word, and ``CNT_PRBS_ERR`` must equal its count after each phase
 
-They are listed in ``dv/tests/tests.txt`` with the other HD tests and run in
-``make test``. The known issues document says which have run.
+They are listed with the other HD tests, and CI and regression below says
+which of them run in ``make test``.
 
 The directed cases are error patterns kept in ``gen_cases.py``. The DR-2
 patterns were found by a seeded search over the model, and the miscorrection
@@ -567,11 +570,12 @@ model trace must show the rule being reached, or the case is not written.
 SD top level
 ------------
 
-The list is ``dv/tests/tests_sd.txt``, run by ``make test``. The
-testbench ``tb_msn_fec_sd`` sends the transmit line over the soft AWGN channel
-of the specification (``msn_tb_sd_line``) with a valid pattern that paces the
-receive line, and ``check_sd.py`` runs the SD receive model
-(``msn_sd_rx_model.py``) on the dumped soft line and compares words,
+The CI list is ``dv/tests/tests_sd.txt``, run by ``make test``, and
+``dv/tests/tests_sd_regress.txt`` holds the other SD tests, run by ``make
+regress``. The testbench ``tb_msn_fec_sd`` sends the transmit line over the
+soft AWGN channel of the specification (``msn_tb_sd_line``) with a valid
+pattern that paces the receive line, and ``check_sd.py`` runs the SD receive
+model (``msn_sd_rx_model.py``) on the dumped soft line and compares words,
 ``o_rx_tuser`` and the counters.
 
 Every counter of the specification is compared at the end of a checked run.
@@ -722,6 +726,220 @@ exceptions).
        phase, and the model counts the client words of every phase the
        checker was on, with each change placed anywhere between its commit
        and its apply, and requires the same count at both ends
+
+CI and regression
+-----------------
+
+``make test`` runs the top-level tests of the two CI lists,
+``dv/tests/tests.txt`` (50 HD tests) and ``dv/tests/tests_sd.txt`` (11 SD
+tests). ``make regress`` runs every top-level test of both builds outside CI:
+the CI lists, ``dv/tests/tests_regress.txt`` (76 HD tests),
+``dv/tests/tests_dec_full.txt`` (30 HD tests) and
+``dv/tests/tests_sd_regress.txt`` (37 SD tests). It uses the testbench builds
+of ``make test`` and the same checks through ``dv/run_tests.py``, and it fails
+on any failure that ``dv/tests/known_failures.txt`` does not list. The lists of
+a build are joined into one run, so the longest tests of all of them start
+first. The tests of ``tests_regress.txt`` and ``tests_sd_regress.txt`` came
+from the CI lists unchanged, with the same names, plusargs and checks.
+
+The split keeps ``.ci/run`` within its time. It must pass in 90 minutes on a
+machine with two cores, with the builds, lint, elaboration, unit testbenches,
+model tests, mutants and proofs included. In the last regression the top-level
+tests took 12,390 s of HD and 3,329 s of SD simulation, as sums of the seconds
+of each test with its checks, run five at a time on a loaded 8-core machine.
+The CI lists take 2,022 s and 554 s of that. ``dv/tests/durations.txt`` keeps
+the seconds of every test from that run.
+
+We chose the CI lists by these rules:
+
+* every feature and corner case of the requirements runs at least once (table
+  below);
+* each family has one representative or a few, and the other modes, rates,
+  offsets and seeds of the same checks run in ``make regress``;
+* together the CI tests transmit and receive in all 15 HD modes and hit every
+  cover point;
+* of two tests that check the same thing, CI keeps the shorter one.
+
+The SD build shares the framer, the aligner, the deframer, the client side,
+the register block, the performance monitor and the PRBS31 units with the HD
+build. CI checks shadow commits, counters and PRBS31 at the top level in the
+HD build, and the SD tests in CI cover what the SD build adds: the soft line,
+the decoder pace and overrun, the three resets and the interrupts raised by
+the line. The targets over 100 frames at three error rates per mode (the
+``dec_<m>_<t>_<rate>`` runs and ``sd_dec_*``) are measured by ``make
+regress``. In CI, ``tb_msn_sd_decoder`` decodes blocks at three values of
+Eb/N0 against the model, and ``dec_256_4_6e3`` runs the worst HD mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Family
+     - In CI
+     - In ``make regress`` only
+   * - ``tx_rate_<m>_<t>``
+     - m = 256, t = 4 and m = 512, t = 2
+     - the other 13 modes
+   * - ``rx_rate_<m>_<t>``, ``rx_rate_w8_<m>_<t>``
+     - ``rx_rate_384_4``, ``rx_rate_448_3``, ``rx_rate_448_4``,
+       ``rx_rate_w8_448_2``, ``rx_rate_w8_512_3``
+     - the other 12 modes at W = 7 and 10 at W = 8
+   * - ``dec_<m>_<t>_<rate>``
+     - ``dec_256_4_6e3``
+     - the middle rate of the other 14 modes, the lowest and highest rates of
+       all 15
+   * - ``rx_cfg_limit_<m>``, ``rx_cfg_limit_<m>_64``
+     - ``rx_cfg_limit_384``
+     - the other four m, and the five runs at 1e-3 against the model
+   * - ``rx_lock_*``, ``rx_case_offset_*``
+     - ``rx_lock_256_4``, offsets 1, 63 and 1279
+     - ``rx_lock_512_2``, offsets 0, 2, 64, 640, 1215 and 1216
+   * - loopbacks and receive cases
+     - ``rx_loopback_270``, ``rx_loopback_slip``, ``rx_case_straddle``,
+       ``rx_case_loss5``, ``rx_case_hdr_err``
+     - ``rx_loopback``, ``rx_loopback_ber``, ``rx_case_clean``,
+       ``rx_case_slip``
+   * - interrupts and PRBS31 end to end
+     - ``irq_64``, ``prbs_e2e_256_4``
+     - ``irq`` (``irq_64`` raises the same sources and ``RX_CFG_APPLIED``),
+       ``prbs_e2e_512_2``
+   * - receive mode changes and relock
+     - ``rx_mode_gap``, ``rx_mode_lost_countdown``, ``rx_mode_t_rise``,
+       ``rx_mode_split_noisy``, ``rx_mode_restart_hdr_err``
+     - ``rx_mode_split_header`` (the frame plan of ``rx_mode_split_noisy``
+       without line errors), ``rx_mode_lost_noisy``,
+       ``rx_mode_restart_hdr_dec``, ``rx_relock_shorter``,
+       ``rx_mode_loop_512_256``
+   * - SD
+     - ``sd_regs_reset``, ``sd_rst_por``, ``sd_lock``, ``sd_rate_200g``,
+       ``sd_pace124``, ``sd_overrun``, ``sd_overrun_long``, ``sd_srst``,
+       ``sd_tx_srst``, ``sd_burst_srst``, ``sd_irq_line``
+     - ``sd_dec_5p0``, ``sd_dec_4p35``, ``sd_dec_3p0``, ``sd_loss``,
+       ``sd_prbs``, ``sd_prbs_err``, ``sd_irq``, ``sd_cnt_snapshot``,
+       ``sd_tx_commit_frame``, ``sd_rx_cfg_traffic``, ``sd_tx_commit_edge``,
+       ``sd_rx_prbs_commit``, ``sd_overrun_long_clean``, and the ``_s2``
+       run of every SD test
+
+Every HD test that this table does not give as regression only runs in CI.
+The table below maps each feature and corner case of the requirements to the
+CI tests that run it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Feature or corner case
+     - CI tests
+   * - transmit in every HD mode, bit for bit
+     - ``tx_modes``
+   * - 400 Gb/s over 20 back-to-back frames, no FIFO overflow, no line stall
+     - ``tx_rate_256_4``, ``tx_rate_512_2`` and the five CI ``rx_rate`` runs
+   * - receive in every HD mode
+     - the CI lists together (``cp_rx_mode_*``), the five ``rx_rate`` runs
+       for the modes that no other CI test receives
+   * - fixed latency per mode, within (W + 1) T + 256, ``LATENCY``
+     - ``rx_latency``, ``rx_latency_256_4``, the CI ``rx_rate`` runs,
+       ``sd_pace124`` and the other SD runs with ``--latency``
+   * - lock within three frames from any offset and rotation
+     - ``rx_lock_256_4``, ``rx_case_offset_1``, ``rx_case_offset_63``,
+       ``rx_case_offset_1279``, ``rx_loopback_270``, ``sd_lock``
+   * - alignment word straddling two line words under 270 degrees
+     - ``rx_case_straddle``
+   * - loss after five bad alignment words and not four
+     - ``rx_case_loss5``
+   * - bit slip
+     - ``rx_loopback_slip``, ``dec_dr10_slip``
+   * - header errors, corrected and uncorrected, and prediction
+     - ``rx_case_hdr_err``, ``rx_hdr_predict``
+   * - mode change in the middle of a window
+     - ``rx_mode_gap``, ``rx_mode_lost_countdown``, ``rx_mode_t_rise``,
+       ``rx_mode_split_noisy``, ``rx_mode_restart_hdr_err``,
+       ``rx_cfg_traffic``
+   * - transmit drain, a commit during a drain, client backpressure
+     - ``tx_backpressure``, ``tx_commit_frame``
+   * - line stall with C_max (DR-9)
+     - ``tx_stall``, ``tx_prbs``
+   * - decoded output and counters against the model
+     - ``dec_256_4_6e3``, ``dec_dr1_256_4``, ``dec_dr5_320_3`` and the other
+       ``check_dec.py`` runs
+   * - a row and a column decoder correcting the same bit in one cycle
+     - ``dec_dr2_same``, and in flight ``dec_dr2_flight``
+   * - a miscorrection into the outgoing block
+     - ``dec_miscorrect``
+   * - stored syndromes against the window data at the top level
+     - ``dec_dr5_320_3`` (``+synd_check``)
+   * - chain start, loss with blocks in the window
+     - ``rx_chain_start_rows``, ``rx_case_loss_block``, ``dec_dr10_slip``
+   * - an uncorrectable burst followed by a reset under traffic
+     - ``dec_srst``, ``sd_burst_srst``
+   * - ``i_rst_n`` alone in mid-traffic, an access in the first cycle after it
+     - ``rst_loopback``, ``regs_reset``, ``sd_rst_por``, ``sd_regs_reset``
+   * - transmit soft reset alone in mid-traffic, an access in the first cycle
+       after it
+     - ``tx_srst``, ``sd_tx_srst``
+   * - receive soft reset alone in mid-traffic, an access in the first cycle
+       after it
+     - ``rx_srst``, ``dec_srst``, ``sd_srst``
+   * - shadow commit under traffic, transmit and receive
+     - ``tx_commit_frame``, ``tx_commit_edge``, ``rx_cfg_traffic``
+   * - configuration limit, rejection under traffic and before sync
+     - ``rx_cfg_limit_384``, ``rx_cfg_early``
+   * - PRBS31 generation and checking
+     - ``tx_prbs``, ``prbs_e2e_256_4``
+   * - counters and snapshots
+     - ``cnt_snapshot``, and the counters read at the end of every
+       ``check_dec.py`` and ``check_sd.py`` run
+   * - interrupt
+     - ``irq_64``, ``sd_irq_line`` (``SD_OVERRUN`` among the line sources)
+   * - register reset values
+     - ``regs_reset``, ``sd_regs_reset``
+   * - SD at 200 Gb/s with six half-iterations
+     - ``sd_rate_200g``, ``sd_pace124``
+   * - SD overrun
+     - ``sd_overrun``, ``sd_overrun_long``
+
+We checked the coverage of the CI lists on the databases of the regression.
+The merge of the unit runs with the runs of the CI lists gives the same
+figures as the merge with every top-level test, file by file. In CI the same
+databases come from ``make test``, whose report merges exactly these runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Runs merged
+     - Lines
+     - Branches
+     - Cover points
+   * - unit runs and the CI lists (83 runs)
+     - 2,600 of 2,605 (99.8%)
+     - 1,131 of 1,139 (99.3%)
+     - 52 of 52
+   * - unit runs and every top-level test (226 runs)
+     - 2,600 of 2,605 (99.8%)
+     - 1,131 of 1,139 (99.3%)
+     - 52 of 52
+
+We ran every test of the lists of ``make regress`` on the coverage builds of
+``make test``, five at a time beside other work on an 8-core machine. The
+builds took 15 minutes, the HD tests 41 minutes and the SD tests 11 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build
+     - Tests
+     - Passed
+     - Failed
+   * - HD (``tests.txt``, ``tests_regress.txt``, ``tests_dec_full.txt``)
+     - 156
+     - 156
+     - 0
+   * - SD (``tests_sd.txt``, ``tests_sd_regress.txt``)
+     - 48
+     - 48
+     - 0
 
 Long run
 --------
