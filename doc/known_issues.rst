@@ -134,10 +134,16 @@ Design
 CI and regression
 -----------------
 
-* ``.ci/run`` time and the split of top-level tests between CI and
-  ``make regress``: see the test plan.
-* The make targets ``test-dec-full``, ``longrun``, ``conflict-rules``,
-  ``synth``, ``pnr`` and ``gls`` run outside CI because of their run time.
-* ``rx_hdr_predict``, ``rx_chain_start_rows``, ``rx_relock_shorter`` and
-  ``rx_mode_loop_512_256`` have not yet run in ``.ci/run``, so the coverage
-  figures leave them out.
+* ``make test`` runs 50 HD and 11 SD top-level tests, chosen so that every
+  feature and corner case runs and coverage is unchanged, because all 156 HD
+  and 48 SD tests take about 15,700 s of simulation. The rest run in
+  ``make regress`` (test plan, CI and regression).
+* Every SD top-level test runs on two seeds in ``make regress`` only. CI
+  runs the first seed.
+* The targets over 100 frames at three error rates per mode (the
+  ``dec_<m>_<t>_<rate>`` runs and ``sd_dec_*``) are measured in
+  ``make regress``, because each takes one to six minutes. CI runs
+  ``dec_256_4_6e3`` and the SD decoder testbench at three values of Eb/N0.
+* The make targets ``regress``, ``test-dec-full``, ``longrun``,
+  ``conflict-rules``, ``synth``, ``pnr`` and ``gls`` run outside CI because of
+  their run time.

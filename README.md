@@ -75,20 +75,21 @@ SD build:
 ## Measured results
 
 The targets are those of the requirements. The known issues list every
-target that is missed or only partly measured.
+target that is missed or only partly measured. `make regress` runs every
+top-level test, those of `make test` included.
 
 | Target | Measured | Make target |
 |---|---|---|
-| HD: 400 Gb/s of client payload in every mode at two or more passes, 20 back-to-back frames, no FIFO overflow, no line stall | 400 Gb/s sent in all 15 modes, `o_tx_tready` never low, 0 underruns, peak ingress level 66 words (m = 256) to 198 words (m = 512) of 512. 400 Gb/s received at 64 engines and two passes in all 15 modes at W = 7 and in the 12 modes with m = 320 to 512 at W = 8, no underrun, words bit for bit with the model | `make test` (`tx_rate_*`, `rx_rate_*`, `rx_rate_w8_*`) |
-| SD: 200 Gb/s at six half-iterations | 199.7 Gb/s taken over 20 back-to-back frames at 126.7 cycles, `o_tx_tready` never low, 0 underruns, every word delivered once and in order (longest transit 612 cycles). 200.0 Gb/s over 100 frames in the decoding tests, 199.9 Gb/s with frames 124 cycles apart | `make test` (`sd_rate_200g`, `sd_dec_*`, `sd_pace124`) |
-| HD latency fixed per mode, identical for every error pattern, at most (W+1) T + 256 cycles, reported per mode | the same for every frame, equal to `LATENCY`, within the limit in every mode (table below) | `make test` (`rx_latency`, `rx_latency_256_4`, `rx_rate_*`, `rx_rate_w8_*`) |
-| SD latency fixed, at most 3 T + 256 = 628 cycles | 426 to 429 cycles, the same for every block with the same first data slot, `LATENCY` read back equal | `make test` (`sd_rate_200g`, `sd_dec_*`, `sd_pace124`, `sd_prbs`) |
-| Lock within 3 frames from any bit offset and rotation | HD 1.03 frames (m = 512) and 1.15 frames (m = 256, t = 4), worst over 4 rotations and 12 offsets. SD 1.05 frames at most from 8 offsets at 0 and 180 degrees | `make test` (`rx_lock_*`, `sd_lock`) |
-| Loss of frame after 5 bad alignment words | HD on the fifth, not the fourth. SD 630 cycles after a 3-sample slip, then relock with `CNT_LOF` = 1. No false loss in 50,000 frames at BERs of 1e-4 and 2e-2 with `RX_CFG.TOL` = 6 (m = 256) | `make test` (`rx_case_loss5`, `sd_loss`), `make longrun` |
-| HD output and counters bit for bit with the model, 100 frames at three error rates per mode | At 64 engines, W = 7 and two passes, bit for bit at the middle rate of all 15 modes (words, `o_rx_tuser` and every counter) and in all 30 runs at the lowest and highest rates, with no uncorrectable block at the lowest rates and 16 to 104 uncorrectable blocks at the highest | `make test` (`dec_<m>_<t>_<rate>`), `make test-dec-full` |
-| SD output and counters bit for bit with the model, 100 frames at three error rates | bit for bit at Eb/N0 of 5.0, 4.35 and 3.0 dB, words, `o_rx_tuser` and counters, with 0, 55 and 107 of 107 output blocks uncorrectable | `make test` (`sd_dec_*`) |
+| HD: 400 Gb/s of client payload in every mode at two or more passes, 20 back-to-back frames, no FIFO overflow, no line stall | 400 Gb/s sent in all 15 modes, `o_tx_tready` never low, 0 underruns, peak ingress level 66 words (m = 256) to 198 words (m = 512) of 512. 400 Gb/s received at 64 engines and two passes in all 15 modes at W = 7 and in the 12 modes with m = 320 to 512 at W = 8, no underrun, words bit for bit with the model | `make regress` (`tx_rate_*`, `rx_rate_*`, `rx_rate_w8_*`) |
+| SD: 200 Gb/s at six half-iterations | 199.7 Gb/s taken over 20 back-to-back frames at 126.7 cycles, `o_tx_tready` never low, 0 underruns, every word delivered once and in order (longest transit 612 cycles). 200.0 Gb/s over 100 frames in the decoding tests, 199.9 Gb/s with frames 124 cycles apart | `make regress` (`sd_rate_200g`, `sd_dec_*`, `sd_pace124`) |
+| HD latency fixed per mode, identical for every error pattern, at most (W+1) T + 256 cycles, reported per mode | the same for every frame, equal to `LATENCY`, within the limit in every mode (table below) | `make regress` (`rx_latency`, `rx_latency_256_4`, `rx_rate_*`, `rx_rate_w8_*`) |
+| SD latency fixed, at most 3 T + 256 = 628 cycles | 426 to 429 cycles, the same for every block with the same first data slot, `LATENCY` read back equal | `make regress` (`sd_rate_200g`, `sd_dec_*`, `sd_pace124`, `sd_prbs`) |
+| Lock within 3 frames from any bit offset and rotation | HD 1.03 frames (m = 512) and 1.15 frames (m = 256, t = 4), worst over 4 rotations and 12 offsets. SD 1.05 frames at most from 8 offsets at 0 and 180 degrees | `make regress` (`rx_lock_*`, `sd_lock`) |
+| Loss of frame after 5 bad alignment words | HD on the fifth, not the fourth. SD 630 cycles after a 3-sample slip, then relock with `CNT_LOF` = 1. No false loss in 50,000 frames at BERs of 1e-4 and 2e-2 with `RX_CFG.TOL` = 6 (m = 256) | `make regress` (`rx_case_loss5`, `sd_loss`), `make longrun` |
+| HD output and counters bit for bit with the model, 100 frames at three error rates per mode | At 64 engines, W = 7 and two passes, bit for bit at the middle rate of all 15 modes (words, `o_rx_tuser` and every counter) and in all 30 runs at the lowest and highest rates, with no uncorrectable block at the lowest rates and 16 to 104 uncorrectable blocks at the highest | `make regress` (`dec_<m>_<t>_<rate>`, with `dec_256_4_6e3` also in `make test`) |
+| SD output and counters bit for bit with the model, 100 frames at three error rates | bit for bit at Eb/N0 of 5.0, 4.35 and 3.0 dB, words, `o_rx_tuser` and counters, with 0, 55 and 107 of 107 output blocks uncorrectable | `make regress` (`sd_dec_*`) |
 | Stored syndromes equal the recomputed syndromes, proved at GF(2^4) and m = 8 | proved by k-induction (depth 6) against a running sum of syndrome contributions at GF(2^4), M_MAX = 8, E = 2 and T_MAX = 2. The step to the recomputed syndrome is checked in simulation only | `make formal` |
-| 90% of RTL lines and branches, every cover point of the test plan | lines 2,598 of 2,603 (99.8%), branches 1,129 of 1,137 (99.3%), 52 of 52 cover points, over 192 runs of a `.ci/run` on a clean clone, with the report run again after the commit unit's table functions were excluded | `make test` |
+| 90% of RTL lines and branches, every cover point of the test plan | lines 2,600 of 2,605 (99.8%), branches 1,131 of 1,139 (99.3%), 52 of 52 cover points, over the unit runs and the CI lists (83 runs) | `make test` |
 | 30 mutants, each killed or proved equivalent, at most two waived | 55 rows over 19 units, every row killed or proved equivalent except M45, which is waived | `make mutants` |
 | 450 MHz on ASAP7, full-size design synthesized and timed | every synthesized unit meets it before placement, the whole syndrome store by 537 ps after repair. The SD top meets it by 516 ps with every path between its units timed. The HD top has no timing figure (Implementation, Synthesis) | `make synth` |
 | Layout of each block at both corners with every net routed, no router DRC violation and no negative slack | unit by unit: 7 of the 12 blocks of the layout list routed with no router violation and positive setup and hold slack at WC and BC. The rest stop at global routing, placement or synthesis, and the large units and both tops are not laid out (Implementation, Layout) | `make pnr` |
@@ -130,7 +131,8 @@ The CI run (`.ci/run`) installs the Python packages it needs and runs
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | model self-tests, unit testbenches, top-level tests of both builds against the Python model, the register header check and the coverage report |
+| `make test` | model self-tests, unit testbenches, the CI top-level tests of both builds (`dv/tests/tests.txt`, `dv/tests/tests_sd.txt`) against the Python model, the register header check and the coverage report |
+| `make regress` | every top-level test of both builds (156 HD and 48 SD) on the testbenches of `make test`, outside CI |
 | `make elab` | Yosys elaboration of both builds, with checks for latches, loops, undriven and multiply driven nets |
 | `make test-sd`, `make lint-sd`, `make elab-sd` | the SD parts of `make test`, `make lint` and `make elab` |
 | `make formal` | SymbiYosys proofs at small sizes, and the same properties as assertions in Verilator |
