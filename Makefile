@@ -305,9 +305,56 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr
 
-# Reset check of the synthesized unit netlists from X in Icarus (syn/Makefile)
+# GATE-LEVEL SIMULATION (outside CI)
+# make gls runs the reset check of each unit netlist from X in Icarus (syn/Makefile), and then one
+# top-level test of each build with the netlists of GLS_TOP_UNITS_HD or GLS_TOP_UNITS_SD of
+# syn/Makefile in place of their RTL, against the same checks as on RTL. Netlists that are missing
+# are synthesized first. The testbenches build without coverage, on GLS_JOBS jobs, one at a time.
+GLS_BUILD := $(BUILD)/gls_top
+GLS_JOBS ?= 4
+GLS_HD_TEST ?= rx_rate_256_2
+GLS_SD_TEST ?= sd_rate_200g
+GLS_VERILATOR = $(subst --binary,--cc --exe --main,$(VERILATOR_SIM)) --timescale-override 1ps/1ps \
+  -Wno-SPECIFYIGN
+GLS_NETLIST_FILES = $(wildcard $(GLS_BUILD)/$(1)/gls.f $(GLS_BUILD)/$(1)/netlist/*)
+
+.PHONY: gls-netlists gls-top-hd gls-top-sd
+
 gls:
 	$(MAKE) -C syn gls
+	$(MAKE) -C syn gls BUILD_SD=1
+	$(MAKE) gls-netlists
+	$(MAKE) gls-top-hd JOBS=$(GLS_JOBS)
+	$(MAKE) gls-top-sd JOBS=$(GLS_JOBS)
+
+# The netlist folders are written again only where a netlist changed, so a second run rebuilds nothing.
+# Each netlist is a hierarchical block of 20 kB per cell in Verilator, so the blocks are verilated one
+# at a time before their C++ is compiled on GLS_JOBS jobs.
+gls-netlists:
+	$(MAKE) -C syn gls-netlists GLS_TOP_OUT=$(abspath $(GLS_BUILD))/hd
+	$(MAKE) -C syn gls-netlists BUILD_SD=1 GLS_TOP_OUT=$(abspath $(GLS_BUILD))/sd
+
+gls-top-hd: $(GLS_BUILD)/hd/Vtb_msn_fec_hd $(BUILD)/cases/done
+	$(PYTHON) dv/run_tests.py --sim $< --build $(GLS_BUILD)/hd/run --cases $(BUILD)/cases --jobs 1 \
+	  --only $(GLS_HD_TEST) dv/tests/tests.txt
+
+gls-top-sd: $(GLS_BUILD)/sd/Vtb_msn_fec_sd
+	$(PYTHON) dv/run_tests.py --sim $< --build $(GLS_BUILD)/sd/run --jobs 1 --only $(GLS_SD_TEST) \
+	  dv/tests/tests_sd.txt
+
+$(GLS_BUILD)/hd/Vtb_msn_fec_hd: $(TB_SOURCES) $(HD_SIM_VLT) \
+    dv/tb/gls/fakeregfile_128x64.v $(call GLS_NETLIST_FILES,hd)
+	$(GLS_VERILATOR) $(VERILATOR_HD_HIER) $(HD_SIM_OPTS) -f $(GLS_BUILD)/hd/gls.f \
+	  -f dv/tb/tb.f --top-module tb_msn_fec_hd -GENGINES=$(ENGINES) -Mdir $(GLS_BUILD)/hd > $(GLS_BUILD)/hd/build.log
+	$(MAKE) -C $(GLS_BUILD)/hd -f Vtb_msn_fec_hd_hier.mk -j1 Vtb_msn_fec_hd.mk >> $(GLS_BUILD)/hd/build.log
+	$(call HIER_MAKE,$(GLS_BUILD)/hd,tb_msn_fec_hd,$(HD_CXX_OPTS))
+
+$(GLS_BUILD)/sd/Vtb_msn_fec_sd: $(SD_TB_SOURCES) $(SD_SIM_VLT) dv/tb/gls/fakeregfile_128x64.v \
+    $(call GLS_NETLIST_FILES,sd)
+	$(GLS_VERILATOR) $(VERILATOR_SD_HIER) -f $(GLS_BUILD)/sd/gls.f -f dv/tb/tb_sd.f --top-module tb_msn_fec_sd \
+	  -Mdir $(GLS_BUILD)/sd > $(GLS_BUILD)/sd/build.log
+	$(MAKE) -C $(GLS_BUILD)/sd -f Vtb_msn_fec_sd_hier.mk -j1 Vtb_msn_fec_sd.mk >> $(GLS_BUILD)/sd/build.log
+	$(call HIER_MAKE,$(GLS_BUILD)/sd,tb_msn_fec_sd,)
 
 clean:
 	rm -rf $(BUILD)

@@ -260,21 +260,43 @@ pnr-report-%:
 	  status=$$?; cat $(WORK)/$*/pnr.rpt.tmp; [ $$status = 0 ] && ! grep -q FAILED $(WORK)/$*/pnr.rpt.tmp
 	mv $(WORK)/$*/pnr.rpt.tmp $(WORK)/$*/pnr.rpt
 
+# GATE-LEVEL RUNS
+# These units run as netlists in one top-level test of each build, with the rest of the top in RTL
+# (make gls in the top Makefile). They are the units whose netlists Verilator can hold. The HD
+# engine and the conflict record are verilated once each as hierarchical blocks, and so is the SD
+# engine with its five stage netlists.
+GLS_TOP_UNITS_HD := msn_regs msn_perf_mon msn_tx_ingress msn_frame_builder msn_tx_gearbox \
+  msn_rx_aligner msn_rx_deframer msn_rx_egress msn_rx_latency msn_prbs_checker msn_hd_scheduler \
+  msn_hd_engine msn_hd_conflict_record
+GLS_TOP_UNITS_SD := msn_regs msn_perf_mon msn_tx_ingress msn_frame_builder msn_sd_encoder \
+  msn_tx_gearbox msn_rx_aligner msn_rx_deframer msn_rx_egress msn_rx_latency msn_prbs_checker \
+  $(BLACKBOXES_msn_sd_engine)
+GLS_TOP_UNITS := $(if $(filter 1,$(BUILD_SD)),$(GLS_TOP_UNITS_SD),$(GLS_TOP_UNITS_HD))
+GLS_FILE_LIST := rtl/$(if $(filter 1,$(BUILD_SD)),msn_fec_sd,msn_fec_hd).f
+GLS_TOP_OUT ?= $(PROJECT_ROOT)/build/gls_top/$(if $(filter 1,$(BUILD_SD)),sd,hd)
+
 # GATE-LEVEL RESET CHECK
 # Each unit netlist in WORK starts from X in Icarus, with the netlists of its black boxes linked, and
 # its control outputs must be known in every one of the 16 cycles after a one-cycle reset. The check
-# also expects a netlist of each unit in GLS_UNITS. Icarus takes about 10.5 kB per cell to compile a
-# netlist, so a unit larger than GLS_MAX_CELLS with its black boxes does not fit in GLS_MEMORY_MB and
-# is listed as not run, which fails the target.
-GLS_UNITS ?= $(if $(filter 1,$(BUILD_SD)),$(SD_TOP_BOXES),$(sort $(UNITS) $(HD_TOP_BOXES)))
+# also expects a netlist of each unit in GLS_UNITS, and synthesizes the ones that are missing. Icarus
+# takes about 10.5 kB per cell to compile a netlist, so a unit larger than GLS_MAX_CELLS with its
+# black boxes does not fit in GLS_MEMORY_MB and is listed as not run, which fails the target.
+GLS_UNITS ?= $(GLS_TOP_UNITS)
 GLS_OUT ?= $(PROJECT_ROOT)/build/$(if $(filter 1,$(BUILD_SD)),gls_sd,gls)
 GLS_MAX_CELLS ?= 270000
 GLS_MEMORY_MB ?= 3000
 GLS_ONLY ?=
 
-.PHONY: gls
-gls:
+.PHONY: gls gls-netlists
+gls: $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(GLS_UNITS)))
 	python3 $(PROJECT_ROOT)/dv/tb/gls/run_gls.py --work $(WORK) --out $(GLS_OUT) --units "$(GLS_UNITS)" \
 	  --only "$(GLS_ONLY)" --max-cells $(GLS_MAX_CELLS) --memory-mb $(GLS_MEMORY_MB) \
 	  $(foreach unit,$(sort $(ALL_UNITS) $(TOPS) msn_hd_decoder), \
 	    $(if $(BLACKBOXES_$(unit)),--boxes "$(unit)=$(BLACKBOXES_$(unit))"))
+
+# Netlists of the top-level run, each behind a module with its RTL name and parameters, and the
+# file list that takes them in place of their RTL.
+gls-netlists: $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(GLS_TOP_UNITS)))
+	python3 $(PROJECT_ROOT)/dv/tb/gls/netlist_top.py --work $(WORK) --out $(GLS_TOP_OUT) \
+	  --file-list $(GLS_FILE_LIST) --units "$(GLS_TOP_UNITS)" \
+	  $(foreach unit,$(GLS_TOP_UNITS),$(if $(PARAMS_$(unit)),--params "$(unit)=$(PARAMS_$(unit))"))
