@@ -314,24 +314,25 @@ GLS_BUILD := $(BUILD)/gls_top
 GLS_JOBS ?= 4
 GLS_HD_TEST ?= rx_rate_256_2
 GLS_SD_TEST ?= sd_rate_200g
-GLS_VERILATOR = $(subst --binary,--cc --exe --main,$(VERILATOR_SIM)) --timescale-override 1ps/1ps \
-  -Wno-SPECIFYIGN
-GLS_NETLIST_FILES = $(wildcard $(GLS_BUILD)/$(1)/gls.f $(GLS_BUILD)/$(1)/netlist/*)
+GLS_VERILATOR = $(subst --binary,--cc --exe --main,$(VERILATOR_SIM))
+GLS_LIB_VERILATOR = verilator --cc -Wno-fatal -Wno-SPECIFYIGN --x-assign unique --x-initial unique \
+  --timescale-override 1ps/1ps -j $(JOBS)
+GLS_UNITS_hd := $(shell cat $(GLS_BUILD)/hd/units.txt 2>/dev/null)
+GLS_UNITS_sd := $(shell cat $(GLS_BUILD)/sd/units.txt 2>/dev/null)
+gls_libraries = $(foreach unit,$(GLS_UNITS_$(1)),$(GLS_BUILD)/$(1)/lib/$(unit)/lib$(unit)_netlist.a)
 
 .PHONY: gls-netlists gls-top-hd gls-top-sd
 
 gls:
-	$(MAKE) -C syn gls
+	$(MAKE) -C syn gls BUILD_SD=0
 	$(MAKE) -C syn gls BUILD_SD=1
 	$(MAKE) gls-netlists
-	$(MAKE) gls-top-hd JOBS=$(GLS_JOBS)
-	$(MAKE) gls-top-sd JOBS=$(GLS_JOBS)
+	$(MAKE) -j1 gls-top-hd JOBS=$(GLS_JOBS)
+	$(MAKE) -j1 gls-top-sd JOBS=$(GLS_JOBS)
 
 # The netlist folders are written again only where a netlist changed, so a second run rebuilds nothing.
-# Each netlist is a hierarchical block of 20 kB per cell in Verilator, so the blocks are verilated one
-# at a time before their C++ is compiled on GLS_JOBS jobs.
 gls-netlists:
-	$(MAKE) -C syn gls-netlists GLS_TOP_OUT=$(abspath $(GLS_BUILD))/hd
+	$(MAKE) -C syn gls-netlists BUILD_SD=0 GLS_TOP_OUT=$(abspath $(GLS_BUILD))/hd
 	$(MAKE) -C syn gls-netlists BUILD_SD=1 GLS_TOP_OUT=$(abspath $(GLS_BUILD))/sd
 
 gls-top-hd: $(GLS_BUILD)/hd/Vtb_msn_fec_hd $(BUILD)/cases/done
@@ -342,18 +343,31 @@ gls-top-sd: $(GLS_BUILD)/sd/Vtb_msn_fec_sd
 	$(PYTHON) dv/run_tests.py --sim $< --build $(GLS_BUILD)/sd/run --jobs 1 --only $(GLS_SD_TEST) \
 	  dv/tests/tests_sd.txt
 
-$(GLS_BUILD)/hd/Vtb_msn_fec_hd: $(TB_SOURCES) $(HD_SIM_VLT) \
-    dv/tb/gls/fakeregfile_128x64.v $(call GLS_NETLIST_FILES,hd)
-	$(GLS_VERILATOR) $(VERILATOR_HD_HIER) $(HD_SIM_OPTS) -f $(GLS_BUILD)/hd/gls.f \
-	  -f dv/tb/tb.f --top-module tb_msn_fec_hd -GENGINES=$(ENGINES) -Mdir $(GLS_BUILD)/hd > $(GLS_BUILD)/hd/build.log
-	$(MAKE) -C $(GLS_BUILD)/hd -f Vtb_msn_fec_hd_hier.mk -j1 Vtb_msn_fec_hd.mk >> $(GLS_BUILD)/hd/build.log
+# Each netlist is verilated alone into a library, because Verilator takes about 20 kB per cell and a
+# hierarchical build elaborates all its blocks at once in its first pass. The libraries are verilated
+# one at a time and compiled on JOBS jobs: $(call GLS_LIBRARY,build,unit).
+define GLS_LIBRARY
+$(GLS_BUILD)/$(1)/lib/$(2)/lib$(2)_netlist.a: $(GLS_BUILD)/$(1)/netlist/$(2)_netlist.v $(GLS_BUILD)/$(1)/cells.f \
+    dv/tb/gls/msn_gls_cells.v dv/tb/gls/fakeregfile_128x64.v
+	rm -rf $(GLS_BUILD)/$(1)/lib/$(2)
+	mkdir -p $(GLS_BUILD)/$(1)/lib/$(2)
+	$(GLS_LIB_VERILATOR) -f $(GLS_BUILD)/$(1)/cells.f $$< --top-module $(2)_netlist --lib-create $(2)_netlist \
+	  -Mdir $(GLS_BUILD)/$(1)/lib/$(2) > $(GLS_BUILD)/$(1)/lib/$(2)/build.log
+	$(MAKE) -C $(GLS_BUILD)/$(1)/lib/$(2) -f V$(2)_netlist.mk -j$(JOBS) $(HD_CXX_OPTS) lib$(2)_netlist.a \
+	  >> $(GLS_BUILD)/$(1)/lib/$(2)/build.log
+endef
+$(foreach build,hd sd,$(foreach unit,$(GLS_UNITS_$(build)),$(eval $(call GLS_LIBRARY,$(build),$(unit)))))
+
+$(GLS_BUILD)/hd/Vtb_msn_fec_hd: $(TB_SOURCES) $(HD_SIM_VLT) $(GLS_BUILD)/hd/gls.f \
+    $(wildcard $(GLS_BUILD)/hd/netlist/*.sv) $(call gls_libraries,hd)
+	$(GLS_VERILATOR) $(VERILATOR_HD_HIER) $(HD_SIM_OPTS) -f $(GLS_BUILD)/hd/gls.f -f dv/tb/tb.f \
+	  --top-module tb_msn_fec_hd -GENGINES=$(ENGINES) -Mdir $(GLS_BUILD)/hd > $(GLS_BUILD)/hd/build.log
 	$(call HIER_MAKE,$(GLS_BUILD)/hd,tb_msn_fec_hd,$(HD_CXX_OPTS))
 
-$(GLS_BUILD)/sd/Vtb_msn_fec_sd: $(SD_TB_SOURCES) $(SD_SIM_VLT) dv/tb/gls/fakeregfile_128x64.v \
-    $(call GLS_NETLIST_FILES,sd)
+$(GLS_BUILD)/sd/Vtb_msn_fec_sd: $(SD_TB_SOURCES) $(SD_SIM_VLT) $(GLS_BUILD)/sd/gls.f \
+    $(wildcard $(GLS_BUILD)/sd/netlist/*.sv) $(call gls_libraries,sd)
 	$(GLS_VERILATOR) $(VERILATOR_SD_HIER) -f $(GLS_BUILD)/sd/gls.f -f dv/tb/tb_sd.f --top-module tb_msn_fec_sd \
 	  -Mdir $(GLS_BUILD)/sd > $(GLS_BUILD)/sd/build.log
-	$(MAKE) -C $(GLS_BUILD)/sd -f Vtb_msn_fec_sd_hier.mk -j1 Vtb_msn_fec_sd.mk >> $(GLS_BUILD)/sd/build.log
 	$(call HIER_MAKE,$(GLS_BUILD)/sd,tb_msn_fec_sd,)
 
 clean:

@@ -69,6 +69,10 @@ def rename_modules(source, target, unit):
             elif first in names:
                 indent = line[:len(line) - len(stripped)]
                 line = indent + names[first] + stripped[len(first):]
+            elif line.count(",") > 4096:
+                # Verilator stops at 40,000 tokens on a line, and a concatenation of 6,144 port bits
+                # passes it.
+                line = line.replace(", ", ",\n      ")
             lines.append(line)
     write_if_changed(target, "".join(lines))
     return names
@@ -167,15 +171,18 @@ def main():
     # the C++ of a Liberty-function flop, so the flops come from msn_gls_cells.v.
     cell_files = [f for f in sorted(CELL_DIR.glob("*RVT*.v")) if "_SEQ_" not in f.name]
     cell_files += [CELL_DIR / "empty.v", TB_DIR / "msn_gls_cells.v", TB_DIR / "fakeregfile_128x64.v"]
+    write_if_changed(out / "cells.f", "\n".join(str(f) for f in cell_files) + "\n")
 
-    # Verilator takes about 20 kB per cell, so each netlist is verilated in a process of its own.
-    blocks = ["`verilator_config"] + [f'hier_block -module "{unit}_netlist"' for unit in units]
-    write_if_changed(out / "gls.vlt", "\n".join(blocks) + "\n")
-
-    # The netlists are found by module name, so each verilation parses only the ones it elaborates.
-    file_list = kept + [str(f) for f in cell_files] + [str(out / "gls.vlt")]
-    file_list += [f"-y {netlist_dir.resolve()}", "+libext+.v+.sv"]
+    # Verilator takes about 20 kB per cell, and a hierarchical build still elaborates every block
+    # in its first pass, so each netlist is verilated on its own into a library (lib/<unit>) that
+    # the top-level build links through the wrapper Verilator writes for it.
+    library_dir = (out / "lib").resolve()
+    file_list = kept + [str(f.resolve()) for f in netlist_files if f.suffix == ".sv"]
+    for unit in units:
+        file_list.append(str(library_dir / unit / f"{unit}_netlist.sv"))
+        file_list.append(str(library_dir / unit / f"lib{unit}_netlist.a"))
     write_if_changed(out / "gls.f", "\n".join(file_list) + "\n")
+    write_if_changed(out / "units.txt", "\n".join(units) + "\n")
     write_if_changed(out / "netlists.txt", "\n".join(summary) + "\n")
     print("\n".join(summary))
     return 1 if failed else 0
