@@ -312,7 +312,7 @@ pnr:
 # are synthesized first. The testbenches build without coverage, on GLS_JOBS jobs, one at a time.
 GLS_BUILD := $(BUILD)/gls_top
 GLS_JOBS ?= 4
-GLS_HD_TEST ?= rx_rate_256_2
+GLS_HD_TEST ?= rx_rate_256_2 dec_256_2_2e3
 GLS_SD_TEST ?= sd_rate_200g
 GLS_VERILATOR = $(subst --binary,--cc --exe --main,$(VERILATOR_SIM))
 GLS_LIB_VERILATOR = verilator --cc -Wno-fatal -Wno-SPECIFYIGN --x-assign unique --x-initial unique \
@@ -336,12 +336,12 @@ gls-netlists:
 	$(MAKE) -C syn gls-netlists BUILD_SD=1 GLS_TOP_OUT=$(abspath $(GLS_BUILD))/sd
 
 gls-top-hd: $(GLS_BUILD)/hd/Vtb_msn_fec_hd $(BUILD)/cases/done
-	$(PYTHON) dv/run_tests.py --sim $< --build $(GLS_BUILD)/hd/run --cases $(BUILD)/cases --jobs 1 \
-	  --only $(GLS_HD_TEST) dv/tests/tests.txt
+	$(PYTHON) dv/run_tests.py dv/tests/tests.txt --sim $< --build $(GLS_BUILD)/hd/run --cases $(BUILD)/cases \
+	  --jobs 1 --only $(GLS_HD_TEST)
 
 gls-top-sd: $(GLS_BUILD)/sd/Vtb_msn_fec_sd
-	$(PYTHON) dv/run_tests.py --sim $< --build $(GLS_BUILD)/sd/run --jobs 1 --only $(GLS_SD_TEST) \
-	  dv/tests/tests_sd.txt
+	$(PYTHON) dv/run_tests.py dv/tests/tests_sd.txt --sim $< --build $(GLS_BUILD)/sd/run --jobs 1 \
+	  --only $(GLS_SD_TEST)
 
 # Each netlist is verilated alone into a library, because Verilator takes about 20 kB per cell and a
 # hierarchical build elaborates all its blocks at once in its first pass. The libraries are verilated
