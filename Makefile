@@ -313,7 +313,7 @@ pnr:
 GLS_BUILD := $(BUILD)/gls_top
 GLS_JOBS ?= 4
 GLS_HD_TEST ?= rx_rate_256_2 dec_256_2_2e3
-GLS_SD_TEST ?= sd_rate_200g
+GLS_SD_TEST ?= sd_rate_200g sd_dec_4p35
 GLS_VERILATOR = $(subst --binary,--cc --exe --main,$(VERILATOR_SIM))
 GLS_LIB_VERILATOR = verilator --cc -Wno-fatal -Wno-SPECIFYIGN --x-assign unique --x-initial unique \
   --timescale-override 1ps/1ps -j $(JOBS)
