@@ -1303,6 +1303,97 @@ top-level tests must reach:
   reset while in sync;
 * a client held by the ingress FIFO at the ``o_tx_tready`` threshold.
 
+Netlist test
+------------
+
+``make gls`` (outside CI) runs one top-level test of each build with the
+synthesized netlists of the smaller units in place of their RTL, and the rest
+of the top in RTL. The units are ``GLS_TOP_UNITS_HD`` and ``GLS_TOP_UNITS_SD``
+of ``syn/Makefile``, synthesized by ``make synth`` at the parameters of their
+build. The tests are entries of the test lists and run with the same checks as
+on RTL:
+
+* HD: ``rx_rate_256_2``, a loopback at m = 256, t = 2, W = 7 and two passes
+  with errors at 1e-4, which checks the transmit line and the words,
+  ``o_rx_tuser``, output times and counters against the decoder model;
+* HD: ``dec_256_2_2e3``, the middle error rate of m = 256 and t = 2 over 100
+  frames, checked in the same way;
+* SD: ``sd_rate_200g``, a loopback of 20 frames at 200 Gb/s, and
+  ``sd_dec_4p35``, 100 frames at the middle Eb/N0 of 4.35 dB, which check the
+  words, ``o_rx_tuser``, counters and latency against the SD receive model.
+
+``dv/tb/gls/netlist_top.py`` puts each netlist behind a module with the name,
+parameters and port names of its RTL, so the parent connects the flat netlist
+vectors by name, and the build stops when a parameter differs from the one the
+netlist was synthesized with. Verilator needs about 20 kB per netlist cell and
+a hierarchical build elaborates all its blocks in its first pass, so each
+netlist is verilated alone into a library (``--lib-create``) that the top
+links. The HD engine and the SD engine stay hierarchical blocks, so their
+netlists are compiled once for all instances.
+
+The cells are the ASAP7 RVT models and ``empty.v`` of the platform. Verilator
+reads the platform's flop model, but its timing-check table gives 2.5 times
+the C++ of a flop written from the Liberty function, so
+``DFFHQx4_ASAP7_75t_R``, the only flop in these netlists, comes from
+``dv/tb/gls/msn_gls_cells.v``. The macros use the model of
+``fakeregfile_128x64`` in ``dv/tb/gls/``. Verilator is two-state, so the reset
+from X is checked by the unit reset check in Icarus, which ``make gls`` runs
+first on the same units.
+
+The units that run as netlists are these. Cells are the standard cells and
+macros of the netlist. The HD engine netlist runs in all 64 engines, the
+conflict record netlist in all 16 records, and each SD stage netlist in all
+16 SD engines.
+
+==========================  ==========  ==========
+Unit                        HD cells    SD cells
+==========================  ==========  ==========
+``msn_regs``                3,470       3,096
+``msn_perf_mon``            10,245      10,245
+``msn_tx_ingress``          104,587     104,587
+``msn_frame_builder``       192,144     192,145
+``msn_sd_encoder``                      104,618
+``msn_tx_gearbox``          93,175      71,234
+``msn_rx_aligner``          123,592     40,171
+``msn_rx_deframer``         130,118     263,811
+``msn_rx_egress``           143,560     115,088
+``msn_rx_latency``          1,128       1,143
+``msn_prbs_checker``        11,839      11,839
+``msn_hd_scheduler``        6,470
+``msn_hd_engine``           25,591
+``msn_hd_conflict_record``  83,818
+``msn_sd_eng_select``                   33,810
+``msn_sd_eng_syndrome``                 6,228
+``msn_sd_eng_algebra``                  1,715
+``msn_sd_eng_metric``                   42,552
+``msn_sd_eng_extrinsic``                172,316
+==========================  ==========  ==========
+
+The other units stay RTL. Verilator would need about 16 GB for the HD encoder
+(815,789 cells), and the syndrome store groups, the window planes and bands
+and the SD decoder buffers are larger still. The engine array shell, the SD
+output unit (140,103 cells), the SD schedule and the shells of the HD
+decoder, the syndrome store, the window, the SD decoder and the SD engine are
+not in the lists.
+
+Results, with the netlists in place:
+
+==================  =====  ======  ===================================================  ==============
+Test                Build  Result  What was compared                                    Make target
+==================  =====  ======  ===================================================  ==============
+``rx_rate_256_2``   HD     pass    transmit line, 1,124 client words, tuser, counters   ``make gls``
+``dec_256_2_2e3``   HD     pass    4,448 client words, tuser, counters, 14,227 decodes  ``make gls``
+``sd_rate_200g``    SD     pass    1,102 client words, tuser, counters, latency         ``make gls``
+``sd_dec_4p35``     SD     pass    5,512 client words, tuser, counters, latency         ``make gls``
+==================  =====  ======  ===================================================  ==============
+
+The unit reset check passed on all 13 HD and all 16 SD netlists of these
+lists. The first ``make gls`` after synthesis takes about an hour per build,
+most of it verilating the netlists one at a time, and its largest process is
+the verilation of the SD deframer at 5.1 GB. With the netlists and testbenches
+built, ``make gls`` takes 10 minutes and peaks at 2.8 GB, in the Icarus reset
+check of the SD deframer.
+
 Register header
 ---------------
 
