@@ -299,7 +299,7 @@ Gate-level reset check
 ----------------------
 
 ``make gls`` simulates each unit netlist that ``make synth`` left in its work
-folder (``build/syn``, or ``build/syn_sd`` with ``BUILD_SD=1``) in Icarus,
+folder (``build/syn`` and ``build/syn_sd``) in Icarus,
 with the ASAP7 cell models, the netlists of its black boxes linked, and a
 model of ``fakeregfile_128x64`` at the pins of its Liberty view
 (``dv/tb/gls/``). Every flop and macro word starts X. The inputs are held at
@@ -314,8 +314,10 @@ Icarus needs about 10.5 kB per cell to compile a netlist, more than it needs
 to run it, and the SD deframer (263,811 cells) peaked at 2.76 GB. Units above
 270,000 cells, black boxes included, do not fit in 3 GB and are not run. A
 unit of ``GLS_UNITS`` without a netlist, a netlist that does not compile or
-simulate, and a unit over ``GLS_MAX_CELLS`` fail the target, so ``make gls``
-fails in both builds while their large units are listed.
+simulate, and a unit over ``GLS_MAX_CELLS`` fail the target. ``GLS_UNITS``
+is the unit list of the netlist test of each build, and a listed unit without
+a netlist is synthesized first. The units marked not run below are not in
+that list.
 
 Cells here are those of the netlist that the check reads, standard cells and
 macros, black boxes included. A unit that ``make synth`` repairs has fewer
@@ -347,26 +349,26 @@ Unit                        Build  Cells                Result                  
 ``msn_hd_window_band_row``  HD     20,153               pass, no control output  6         213               ``make gls``
 ``msn_hd_window_plane``     HD     622,634              not run, too large                                   ``make gls``
 ``msn_hd_window_band``      HD     1,290,115            not run, too large                                   ``make gls``
-``msn_regs``                SD     3,096                pass                     1         51                ``make gls BUILD_SD=1``
-``msn_perf_mon``            SD     10,245               pass                     3         121               ``make gls BUILD_SD=1``
-``msn_tx_ingress``          SD     104,587              pass                     40        1,056             ``make gls BUILD_SD=1``
-``msn_frame_builder``       SD     192,145              pass                     86        1,968             ``make gls BUILD_SD=1``
-``msn_sd_encoder``          SD     104,618              pass                     39        1,141             ``make gls BUILD_SD=1``
-``msn_tx_gearbox``          SD     71,234               pass                     18        767               ``make gls BUILD_SD=1``
-``msn_rx_aligner``          SD     40,171               pass                     13        444               ``make gls BUILD_SD=1``
-``msn_rx_deframer``         SD     263,811              pass                     129       2,763             ``make gls BUILD_SD=1``
-``msn_sd_eng_select``       SD     33,810               pass, no control output  9         375               ``make gls BUILD_SD=1``
-``msn_sd_eng_syndrome``     SD     6,228                pass, no control output  2         87                ``make gls BUILD_SD=1``
-``msn_sd_eng_algebra``      SD     1,715                pass, no control output  1         37                ``make gls BUILD_SD=1``
-``msn_sd_eng_metric``       SD     42,552               pass, no control output  17        466               ``make gls BUILD_SD=1``
-``msn_sd_eng_extrinsic``    SD     172,316              pass, no control output  70        1,727             ``make gls BUILD_SD=1``
-``msn_sd_engine``           SD     340,151              not run, too large                                   ``make gls BUILD_SD=1``
-``msn_sd_dec_buffers``      SD     645,465              not run, too large                                   ``make gls BUILD_SD=1``
-``msn_sd_dec_output``       SD     140,103              pass                     64        1,545             ``make gls BUILD_SD=1``
-``msn_rx_egress``           SD     115,088              pass                     41        1,180             ``make gls BUILD_SD=1``
-``msn_rx_latency``          SD     1,143                pass                     1         31                ``make gls BUILD_SD=1``
-``msn_prbs_checker``        SD     11,839               pass                     4         159               ``make gls BUILD_SD=1``
-``msn_sd_decoder``          SD     6,229,591            not run, too large                                   ``make gls BUILD_SD=1``
+``msn_regs``                SD     3,096                pass                     1         51                ``make gls``              
+``msn_perf_mon``            SD     10,245               pass                     3         121               ``make gls``              
+``msn_tx_ingress``          SD     104,587              pass                     40        1,056             ``make gls``              
+``msn_frame_builder``       SD     192,145              pass                     86        1,968             ``make gls``              
+``msn_sd_encoder``          SD     104,618              pass                     39        1,141             ``make gls``              
+``msn_tx_gearbox``          SD     71,234               pass                     18        767               ``make gls``              
+``msn_rx_aligner``          SD     40,171               pass                     13        444               ``make gls``              
+``msn_rx_deframer``         SD     263,811              pass                     129       2,763             ``make gls``              
+``msn_sd_eng_select``       SD     33,810               pass, no control output  9         375               ``make gls``              
+``msn_sd_eng_syndrome``     SD     6,228                pass, no control output  2         87                ``make gls``              
+``msn_sd_eng_algebra``      SD     1,715                pass, no control output  1         37                ``make gls``              
+``msn_sd_eng_metric``       SD     42,552               pass, no control output  17        466               ``make gls``              
+``msn_sd_eng_extrinsic``    SD     172,316              pass, no control output  70        1,727             ``make gls``              
+``msn_sd_engine``           SD     340,151              not run, too large                                   ``make gls``              
+``msn_sd_dec_buffers``      SD     645,465              not run, too large                                   ``make gls``              
+``msn_sd_dec_output``       SD     140,103              pass                     64        1,545             ``make gls``              
+``msn_rx_egress``           SD     115,088              pass                     41        1,180             ``make gls``              
+``msn_rx_latency``          SD     1,143                pass                     1         31                ``make gls``              
+``msn_prbs_checker``        SD     11,839               pass                     4         159               ``make gls``              
+``msn_sd_decoder``          SD     6,229,591            not run, too large                                   ``make gls``              
 ==========================  =====  ===================  =======================  ========  ================  =======================
 
 * ``o_rx_tuser`` is a control output. The egress FIFO resets it, so that it
@@ -375,5 +377,6 @@ Unit                        Build  Cells                Result                  
   window, the HD decoder and both tops are larger than the limit and are
   not run. The HD encoder row gives its ``make synth`` count.
 * The netlists are those of ``make synth`` of this RTL.
-* No top-level test has run on a synthesized netlist, because each top is
-  several million cells.
+* One HD and one SD top-level test run with the smaller unit netlists in
+  place of their RTL (test plan, Netlist test). The whole tops have not run
+  as netlists.

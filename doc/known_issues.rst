@@ -34,9 +34,17 @@ Synthesis, layout and netlists
 * The flip planes use 28% and the SD buffers 35% of each macro, because
   every RAM wrapper maps to ``fakeregfile_128x64``. Our models of it assume
   active-high enables, because the platform's model is the single-port one.
-* No top-level test has run on a netlist and ``make gls`` fails in both
-  builds, because units above 270,000 cells (each top is millions) do not
-  fit Icarus in 3 GB (Implementation, Gate-level reset check).
+* The netlist test keeps the HD encoder, the syndrome store, engine array
+  and window, the SD decoder buffers, output and schedule, and the decoder
+  and SD engine shells in RTL, because Verilator needs about 20 kB per cell.
+  No whole top has run as a netlist.
+* In the netlist test ``DFFHQx4_ASAP7_75t_R`` is modeled from its Liberty
+  function, because the platform model's timing-check table gives 2.5 times
+  the C++. The run is two-state, so X is checked only by the unit reset
+  check.
+* ``make gls`` checks every netlist left in the synthesis work folder, so a
+  unit over 270,000 cells left there by ``make synth`` (the default list has
+  the HD encoder) is listed as not run and fails the target.
 * The reset check resets each unit alone with idle inputs, so a reset under
   traffic and the decoder's reset flops are not checked at gate level. The
   SD engine stages, conflict record, window bank and band row have no

@@ -93,7 +93,7 @@ top-level test, those of `make test` included.
 | 30 mutants, each killed or proved equivalent, at most two waived | 55 rows over 19 units, every row killed or proved equivalent except M45, which is waived | `make mutants` |
 | 450 MHz on ASAP7, full-size design synthesized and timed | every synthesized unit meets it before placement, the whole syndrome store by 537 ps after repair. The SD top meets it by 516 ps with every path between its units timed. The HD top has no timing figure (Implementation, Synthesis) | `make synth` |
 | Layout of each block at both corners with every net routed, no router DRC violation and no negative slack | unit by unit: 7 of the 12 blocks of the layout list routed with no router violation and positive setup and hold slack at WC and BC. The rest stop at global routing, placement or synthesis, and the large units and both tops are not laid out (Implementation, Layout) | `make pnr` |
-| Synthesized netlist passes a top-level test and leaves reset from X with every control output known | every unit netlist of up to 270,000 cells that was run leaves reset with its control outputs known. Larger units are not run, which fails the target. No top-level test has run on a netlist (Implementation, Gate-level reset check) | `make gls`, `make gls BUILD_SD=1` |
+| Synthesized netlist passes a top-level test and leaves reset from X with every control output known | 13 HD and 16 SD unit netlists (up to 263,811 cells) run in place of their RTL in `rx_rate_256_2`, `dec_256_2_2e3`, `sd_rate_200g` and `sd_dec_4p35`, which pass against the model, and leave reset from X with their control outputs known. The HD encoder, the large decoder units and the shells stay RTL (test plan, Netlist test) | `make gls` |
 
 ### HD latency per mode
 
@@ -143,7 +143,7 @@ The CI run (`.ci/run`) installs the Python packages it needs and runs
 | `make conflict-rules` | both conflict rules of the HD decoder model on the same frames (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of each unit, with large units and tops by name in `UNITS` and `BUILD_SD=1` for the SD build (outside CI) |
 | `make pnr` | ASAP7 layout of each block of the layout list, or one with `make pnr BLOCKS=<block>` (outside CI) |
-| `make gls` | reset check of each unit netlist of `make synth` from X in Icarus, `BUILD_SD=1` for the SD netlists (outside CI) |
+| `make gls` | reset check of each listed unit netlist from X in Icarus, then one HD and one SD top-level run with those netlists in place of their RTL, synthesizing missing netlists first (outside CI) |
 
 The test plan gives the build time and memory of each testbench.
 
