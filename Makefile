@@ -34,6 +34,20 @@ HD_CXX_OPTS := OPT_FAST=-O1 OPT_GLOBAL=-O1
 UNIT_CXX_OPTS := OPT_FAST=-O1 OPT_GLOBAL=-O1
 UNIT_OPTS := -MAKEFLAGS "-j$(JOBS) $(UNIT_CXX_OPTS)"
 
+# COMPILE CACHE
+# Testbench C++ compiles through ccache where it is installed, with the cache in the build folder.
+# Paths under the tree are hashed relative to it, so the copies that make mutants builds hit the
+# entries of make test. The unit testbenches keep Verilator from grouping their C++ into one file per
+# compile job, because a one-line change would then miss a whole group.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+endif
+UNIT_CACHE_OPTS := --output-groups 0
+UNIT_OPTS += $(UNIT_CACHE_OPTS)
+
 # The 64 engines of the HD top-level testbench are verilated and compiled once (rtl/msn_hd_sim.vlt).
 # Verilator 5.052 compiles a marked module with parameters again for every instance, so the engine
 # takes its tag width from the scheduler package and has no parameters. The engine array testbench
@@ -177,7 +191,7 @@ $(BUILD)/unit/tb_msn_sd_decoder/run.ok: dv/tb/unit/tb_msn_sd_decoder.sv $(wildca
 	mkdir -p $(BUILD)/unit/tb_msn_sd_decoder
 	rm -f $(BUILD)/unit/tb_msn_sd_decoder/coverage*.dat
 	$(PYTHON) dv/model/gen_sd_decoder_vectors.py --out $(BUILD)/unit/tb_msn_sd_decoder/vectors
-	$(VERILATOR_HIER) $(VERILATOR_SD_HIER) -f $(SD_F) $< --top-module tb_msn_sd_decoder \
+	$(VERILATOR_HIER) $(VERILATOR_SD_HIER) $(UNIT_CACHE_OPTS) -f $(SD_F) $< --top-module tb_msn_sd_decoder \
 	  -Mdir $(BUILD)/unit/tb_msn_sd_decoder > $(BUILD)/unit/tb_msn_sd_decoder/build.log
 	$(call HIER_MAKE,$(BUILD)/unit/tb_msn_sd_decoder,tb_msn_sd_decoder,$(UNIT_CXX_OPTS))
 	for seed in $(SD_DECODER_SEEDS); do \
@@ -212,7 +226,7 @@ $(ARRAY_BUILD)/run.ok: dv/tb/unit/tb_msn_hd_engine_array.sv rtl/msn_hd_array_sim
     $(HD_F) $(COV_DEPS)
 	mkdir -p $(ARRAY_BUILD)
 	rm -f $(ARRAY_BUILD)/coverage*.dat
-	$(VERILATOR_HIER) rtl/msn_hd_array_sim.vlt -f $(HD_F) $< --top-module tb_msn_hd_engine_array \
+	$(VERILATOR_HIER) rtl/msn_hd_array_sim.vlt $(UNIT_CACHE_OPTS) -f $(HD_F) $< --top-module tb_msn_hd_engine_array \
 	  -Mdir $(ARRAY_BUILD) > $(ARRAY_BUILD)/build.log
 	$(MAKE) -C $(ARRAY_BUILD) -f Vtb_msn_hd_engine_array.mk -j$(JOBS) $(UNIT_CXX_OPTS) >> $(ARRAY_BUILD)/build.log
 	$(ARRAY_BUILD)/Vtb_msn_hd_engine_array +verilator+rand+reset+2 +verilator+seed+1 +seed=1 | tee $(ARRAY_BUILD)/run.log
