@@ -14,8 +14,8 @@ LINT_UNITS :=
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR --x-assign unique \
   --x-initial unique -j $(JOBS)
 
-# Unit and top-level testbenches build with coverage (dv/coverage/coverage.mk). COVERAGE=0 leaves
-# it out, as the mutant rows do.
+# Unit and top-level testbenches build with coverage (dv/coverage/coverage.mk), and so do the mutant
+# rows. COVERAGE=0 leaves it out.
 COVERAGE ?= 1
 
 # Loops of more than 16 iterations stay loops in the C++ of the HD top-level testbench. Unrolled, the
@@ -309,8 +309,17 @@ longrun: $(BUILD)/top/Vtb_msn_fec_hd
 	grep -q "^TEST PASSED" $(BUILD)/longrun/sim.log
 
 # MUTANTS
-mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+# A row builds its test as make test does, so its compiles hit the cache that make test filled. The
+# unmutated tests of the table must pass first, and after make test they are up to date. Rows run one
+# on each core, within MUTANT_MEMORY GB together.
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_TESTS := $(sort $(shell awk -F'\t' 'NR > 2 && $$9 ~ /^unit:/ {split($$9, test, " "); print substr(test[1], 6)}' \
+  $(MUTANT_TABLE)))
+MUTANT_MEMORY ?= 12
+
+mutants: $(foreach test,$(MUTANT_TESTS),$(BUILD)/unit/$(test)/run.ok)
+	$(PYTHON) dv/mutants/run_mutants.py --table $(MUTANT_TABLE) --build $(BUILD)/mutants --jobs $(JOBS) \
+	  --memory $(MUTANT_MEMORY) --coverage $(COVERAGE)
 
 # SYNTHESIS (outside CI)
 synth:

@@ -8,30 +8,39 @@ import subprocess
 import sys
 import threading
 import time
-from collections import Counter
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 
 # A row runs the make target that make test runs for its test, in a copy of the tree with the fault
-# applied, so the recipe (file list, model vectors, seeds, hierarchical blocks) follows the Makefile.
+# applied, so the recipe (file list, model vectors, seeds, hierarchical blocks, coverage) follows the
+# Makefile. Its compiles then hit the entries that make test left in the compile cache, and only the
+# C++ that the fault changes is compiled again. A test column can add make variables to the target
+# (unit:tb_msn_sd_decoder SD_DECODER_SEEDS=1).
 TOP_LISTS = {"top": ("top", "dv/tests/tests.txt"), "top-sd": ("top-sd", "dv/tests/tests_sd.txt")}
 
-# Seconds that a row of each test took in the last full run, build included, so that the longest
-# rows start first and the short ones fill in beside them. A proof adds PROOF_SECONDS.
-ROW_SECONDS = {
-    "tb_msn_hd_engine_array": 1200,
-    "tb_msn_sd_decoder": 260,
-    "tb_msn_hd_window": 240,
-    "tb_msn_hd_syndrome_store": 120,
-    "tb_msn_rx_deframer": 110,
-    "tb_msn_sd_engine": 100,
-}
-PROOF_SECONDS = 300
+# Unit targets whose simulator is named after another testbench
+SIMULATORS = {"tb_msn_hd_window_e16": "Vtb_msn_hd_window"}
 
-# Rows of these tests build a testbench of several GB. Only so many of them build at once, each
-# with more compile jobs than the two of a short row: {test: (rows at once, compile jobs)}.
-HEAVY = {"tb_msn_hd_engine_array": (2, 4)}
+# Seconds that a row of each test took after make test, proof aside, so that the longest rows start
+# first and the short ones fill in beside them. A fault that changes a class of the generated C++
+# misses the cache for the whole testbench, and its row is listed by itself.
+ROW_SECONDS = {
+    "M40": 1100,
+    "tb_msn_hd_engine_array": 200,
+    "tb_msn_sd_decoder": 150,
+    "tb_msn_hd_syndrome_store": 150,
+    "tb_msn_hd_window": 120,
+    "tb_msn_hd_encoder": 60,
+}
+PROOF_SECONDS = {"M20": 200, "M47": 180, "M08": 170, "M31": 30}
+
+# Peak memory in GB and compile jobs of a row. A row starts only while the rows running with it stay
+# within the memory given to the runner.
+ROW_MEMORY = {"tb_msn_hd_engine_array": 4, "tb_msn_hd_syndrome_store": 1.5}
+MEMORY_DEFAULT = 1
+ROW_JOBS = {"tb_msn_hd_engine_array": 4}
+JOBS_DEFAULT = 2
 
 # Lines by which a testbench reports a failed check, assertion or its cycle watchdog
 FAILURE = re.compile(r"%Fatal|%Error|^TEST FAILED|^\S+\s+[\d.]+ s\s+FAIL", re.M)
@@ -78,10 +87,11 @@ def plant(row, work):
 
 def recipe(row, work):
     """Make target, simulator and run logs of the row's test inside the copy."""
-    kind, name = row["test"].split(":", 1)
+    kind, name = test_name(row, kind=True)
     if kind == "unit":
         folder = Path("build/unit") / name
-        return f"{folder}/run.ok", folder / f"V{name}", [folder / "run*.log"]
+        return (f"{folder}/run.ok", folder / SIMULATORS.get(name, f"V{name}"), [folder / "run*.log"],
+                test_variables(row))
     target, tests = TOP_LISTS[kind]
     test_list = work / tests
     kept = [line for line in test_list.read_text().splitlines() if line.split()[:1] == [name]]
@@ -89,7 +99,8 @@ def recipe(row, work):
         return None
     test_list.write_text(kept[0] + "\n")
     folder = Path("build/top" if kind == "top" else "build/top_sd")
-    return target, folder / f"Vtb_msn_fec_{'hd' if kind == 'top' else 'sd'}", [folder / name / "*.log"]
+    return (target, folder / f"Vtb_msn_fec_{'hd' if kind == 'top' else 'sd'}", [folder / name / "*.log"],
+            test_variables(row))
 
 
 def stop(process):
@@ -110,20 +121,31 @@ def tidy(work):
             path.unlink()
 
 
-def test_name(row):
-    return row["test"].split(":")[-1]
+def test_name(row, kind=False):
+    """Testbench or top-level test of a row, with its kind if asked."""
+    parts = row["test"].split()[0].split(":", 1)
+    return tuple(parts) if kind else parts[-1]
+
+
+def test_variables(row):
+    return row["test"].split()[1:]
 
 
 def estimate(row):
     proof = re.search(r"dv/mutants/(eqy|sby)/", row.get("resolution") or "")
-    return ROW_SECONDS.get(test_name(row), 60) + (PROOF_SECONDS if proof else 0)
+    seconds = ROW_SECONDS.get(row["id"], ROW_SECONDS.get(test_name(row), 30))
+    return seconds + (PROOF_SECONDS.get(row["id"], 30) if proof else 0)
 
 
-def run_all(rows, workers, task):
-    """Runs the rows longest first on the given number of workers, holding a heavy row back while
-    its test has as many rows running as HEAVY allows."""
+def memory(row):
+    return ROW_MEMORY.get(test_name(row), MEMORY_DEFAULT)
+
+
+def run_all(rows, workers, budget, task):
+    """Runs the rows longest first on the given number of workers, holding a row back while the
+    rows running would pass the memory budget with it. A row always starts on an idle runner."""
     pending = sorted(rows, key=estimate, reverse=True)
-    running = Counter()
+    running = {"rows": 0, "memory": 0.0}
     results = {}
     errors = []
     ready = threading.Condition()
@@ -131,10 +153,11 @@ def run_all(rows, workers, task):
     def next_row():
         while pending:
             row = next((row for row in pending
-                        if running[test_name(row)] < HEAVY.get(test_name(row), (workers,))[0]), None)
+                        if running["rows"] == 0 or running["memory"] + memory(row) <= budget), None)
             if row is not None:
                 pending.remove(row)
-                running[test_name(row)] += 1
+                running["rows"] += 1
+                running["memory"] += memory(row)
                 return row
             ready.wait()
         return None
@@ -151,7 +174,8 @@ def run_all(rows, workers, task):
                 errors.append(error)
             finally:
                 with ready:
-                    running[test_name(row)] -= 1
+                    running["rows"] -= 1
+                    running["memory"] -= memory(row)
                     ready.notify_all()
 
     threads = [threading.Thread(target=worker) for _ in range(workers)]
@@ -164,28 +188,28 @@ def run_all(rows, workers, task):
     return results
 
 
-def run_one(row, build, jobs, build_limit, run_limit):
+def run_one(row, build, settings):
     work = build / row["id"]
     try:
-        return run_row(row, work, jobs, build_limit, run_limit)
+        return run_row(row, work, settings)
     finally:
         if work.exists():
             tidy(work)
 
 
-def run_row(row, work, jobs, build_limit, run_limit):
+def run_row(row, work, settings):
     copy_tree(work)
     if not plant(row, work):
-        return report(row, "gone", "line no longer matches the table", 0.0)
+        return report(row, work, "gone", "line no longer matches the table", 0.0)
     made = recipe(row, work)
     if made is None:
-        return report(row, "gone", f"no test {row['test']} in the test list", 0.0)
-    verdict, detail, seconds = run_make(work, made, jobs, build_limit, run_limit)
+        return report(row, work, "gone", f"no test {row['test']} in the test list", 0.0)
+    verdict, detail, seconds = run_make(row, work, made, settings)
     # A failed build is tried once more from scratch, because the link of the hierarchical SD
     # decoder testbench can fail on an engine library archived before all its objects were built.
     if verdict == "build-error":
         shutil.rmtree(work / "build", ignore_errors=True)
-        verdict, detail, seconds = run_make(work, made, jobs, build_limit, run_limit)
+        verdict, detail, seconds = run_make(row, work, made, settings)
     if verdict == "survived":
         start = time.time()
         proof = prove(row, work)
@@ -193,21 +217,23 @@ def run_row(row, work, jobs, build_limit, run_limit):
             verdict = "proved equivalent" if proof[0] else "survived, proof failed"
             detail = f"proof {time.time() - start:.0f} s" + (f", {proof[1]}" if proof[1] else "")
             seconds += time.time() - start
-    return report(row, verdict, detail, seconds)
+    return report(row, work, verdict, detail, seconds)
 
 
-def report(row, verdict, detail, seconds):
-    print(f"{row['id']}\t{verdict}\t{seconds:.0f} s", flush=True)
+def report(row, work, verdict, detail, seconds):
+    hits, compiles = cache_counts(work)
+    print(f"{row['id']}\t{verdict}\t{seconds:.0f} s\tcache {hits}/{compiles}", flush=True)
     return row["id"], verdict, detail, seconds
 
 
-def run_make(work, made, jobs, build_limit, run_limit):
-    target, sim, logs = made
+def run_make(row, work, made, settings):
+    target, sim, logs, variables = made
     start = time.time()
-    # Rows build without coverage, which only slows them and is not a check.
-    command = ["make", "BUILD=build", f"JOBS={jobs}", "SIM_JOBS=1", "COVERAGE=0", target]
+    jobs = min(settings.jobs, ROW_JOBS.get(test_name(row), JOBS_DEFAULT))
+    command = ["make", "BUILD=build", f"JOBS={jobs}", "SIM_JOBS=1", f"COVERAGE={settings.coverage}", target] + variables
+    environment = dict(os.environ, CCACHE_STATSLOG=str(work / "ccache.log"))
     with open(work / "make.log", "w") as log:
-        process = subprocess.Popen(command, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+        process = subprocess.Popen(command, cwd=work, stdout=log, stderr=subprocess.STDOUT, env=environment,
                                    start_new_session=True)
         built_at = None
         while process.poll() is None:
@@ -215,14 +241,24 @@ def run_make(work, made, jobs, build_limit, run_limit):
             now = time.time()
             if built_at is None and (work / sim).exists():
                 built_at = now
-            if built_at is None and now - start > build_limit:
+            if built_at is None and now - start > settings.build_limit:
                 stop(process)
-                return "timeout", f"build past {build_limit} s", now - start
-            if built_at is not None and now - built_at > run_limit:
+                return "timeout", f"build past {settings.build_limit} s", now - start
+            if built_at is not None and now - built_at > settings.run_limit:
                 stop(process)
-                return "timeout", f"test past {run_limit} s", now - start
+                return "timeout", f"test past {settings.run_limit} s", now - start
     verdict, detail = judge(work, sim, logs, process.returncode)
     return verdict, detail, time.time() - start
+
+
+def cache_counts(work):
+    """Compiles of a row that hit the compile cache, and all its compiles."""
+    path = work / "ccache.log"
+    if not path.exists():
+        return 0, 0
+    results = path.read_text(errors="replace").split("# ")[1:]
+    hits = sum(1 for result in results if re.search(r"^(direct|preprocessed)_cache_hit$", result, re.M))
+    return hits, len(results)
 
 
 def judge(work, sim, logs, returncode):
@@ -317,7 +353,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="cores to use, one row on each")
+    parser.add_argument("--memory", type=float, default=12, help="GB for the rows running together")
+    parser.add_argument("--coverage", choices=("0", "1"), default="1", help="COVERAGE of make test")
     parser.add_argument("--build-limit", type=int, default=3600, help="wall-clock seconds for a build")
     parser.add_argument("--run-limit", type=int, default=1200, help="wall-clock seconds for a test")
     parser.add_argument("--only", nargs="*")
@@ -329,12 +367,17 @@ def main():
         sys.exit(1)
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    # A short row builds with two compile jobs
-    workers = max(1, args.jobs // 2)
+
+    # The Makefile points the cache at its build folder. Run on its own, the runner takes the cache
+    # beside its build folder, as make mutants does.
     if shutil.which("ccache"):
         os.environ.setdefault("OBJCACHE", "ccache")
-    done = run_all(rows, workers, lambda row: run_one(row, build, HEAVY.get(test_name(row), (0, 2))[1],
-                                                      args.build_limit, args.run_limit))
+        os.environ.setdefault("CCACHE_DIR", str(build.parent / "ccache"))
+        os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
+        os.environ.setdefault("CCACHE_NOHASHDIR", "1")
+    else:
+        print("no ccache: every row compiles its testbench in full")
+    done = run_all(rows, max(1, args.jobs), args.memory, lambda row: run_one(row, build, args))
     results = [done[row["id"]] for row in rows]
 
     resolution = {row["id"]: (row.get("resolution") or "").strip() for row in rows}
@@ -358,6 +401,9 @@ def main():
     print(f"mutants: {killed} killed, {len(proved)} proved equivalent, {survived_waived} waived, "
           f"{survived_known} listed as known issues, "
           f"{len(left) - survived_waived - survived_known} unresolved")
+    hits, compiles = [sum(counts) for counts in zip(*(cache_counts(build / row["id"]) for row in rows))]
+    if compiles:
+        print(f"compile cache: {hits} of {compiles} compiles hit ({100 * hits / compiles:.0f}%)")
     sys.exit(1 if failures else 0)
 
 
