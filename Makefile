@@ -14,8 +14,8 @@ LINT_UNITS :=
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR --x-assign unique \
   --x-initial unique -j $(JOBS)
 
-# Unit and top-level testbenches build with coverage (dv/coverage/coverage.mk). COVERAGE=0 leaves
-# it out, as the mutant rows do.
+# Unit and top-level testbenches build with coverage (dv/coverage/coverage.mk), and so do the mutant
+# rows. COVERAGE=0 leaves it out.
 COVERAGE ?= 1
 
 # Loops of more than 16 iterations stay loops in the C++ of the HD top-level testbench. Unrolled, the
@@ -33,6 +33,20 @@ HD_CXX_OPTS := OPT_FAST=-O1 OPT_GLOBAL=-O1
 # the -j that Verilator would otherwise pass to its make.
 UNIT_CXX_OPTS := OPT_FAST=-O1 OPT_GLOBAL=-O1
 UNIT_OPTS := -MAKEFLAGS "-j$(JOBS) $(UNIT_CXX_OPTS)"
+
+# COMPILE CACHE
+# Testbench C++ compiles through ccache where it is installed, with the cache in the build folder.
+# Paths under the tree are hashed relative to it, so the copies that make mutants builds hit the
+# entries of make test. The unit testbenches keep Verilator from grouping their C++ into one file per
+# compile job, because a one-line change would then miss a whole group.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+endif
+UNIT_CACHE_OPTS := --output-groups 0
+UNIT_OPTS += $(UNIT_CACHE_OPTS)
 
 # The 64 engines of the HD top-level testbench are verilated and compiled once (rtl/msn_hd_sim.vlt).
 # Verilator 5.052 compiles a marked module with parameters again for every instance, so the engine
@@ -184,7 +198,7 @@ $(BUILD)/unit/tb_msn_sd_decoder/run.ok: dv/tb/unit/tb_msn_sd_decoder.sv $(wildca
 	mkdir -p $(BUILD)/unit/tb_msn_sd_decoder
 	rm -f $(BUILD)/unit/tb_msn_sd_decoder/coverage*.dat
 	$(PYTHON) dv/model/gen_sd_decoder_vectors.py --out $(BUILD)/unit/tb_msn_sd_decoder/vectors
-	$(VERILATOR_HIER) $(VERILATOR_SD_HIER) -f $(SD_F) $< --top-module tb_msn_sd_decoder \
+	$(VERILATOR_HIER) $(VERILATOR_SD_HIER) $(UNIT_CACHE_OPTS) -f $(SD_F) $< --top-module tb_msn_sd_decoder \
 	  -Mdir $(BUILD)/unit/tb_msn_sd_decoder > $(BUILD)/unit/tb_msn_sd_decoder/build.log
 	$(call HIER_MAKE,$(BUILD)/unit/tb_msn_sd_decoder,tb_msn_sd_decoder,$(UNIT_CXX_OPTS))
 	for seed in $(SD_DECODER_SEEDS); do \
@@ -219,7 +233,7 @@ $(ARRAY_BUILD)/run.ok: dv/tb/unit/tb_msn_hd_engine_array.sv rtl/msn_hd_array_sim
     $(HD_F) $(COV_DEPS)
 	mkdir -p $(ARRAY_BUILD)
 	rm -f $(ARRAY_BUILD)/coverage*.dat
-	$(VERILATOR_HIER) rtl/msn_hd_array_sim.vlt -f $(HD_F) $< --top-module tb_msn_hd_engine_array \
+	$(VERILATOR_HIER) rtl/msn_hd_array_sim.vlt $(UNIT_CACHE_OPTS) -f $(HD_F) $< --top-module tb_msn_hd_engine_array \
 	  -Mdir $(ARRAY_BUILD) > $(ARRAY_BUILD)/build.log
 	$(MAKE) -C $(ARRAY_BUILD) -f Vtb_msn_hd_engine_array.mk -j$(JOBS) $(UNIT_CXX_OPTS) >> $(ARRAY_BUILD)/build.log
 	$(ARRAY_BUILD)/Vtb_msn_hd_engine_array +verilator+rand+reset+2 +verilator+seed+1 +seed=1 | tee $(ARRAY_BUILD)/run.log
@@ -326,8 +340,17 @@ longrun: $(BUILD)/top/Vtb_msn_fec_hd
 	grep -q "^TEST PASSED" $(BUILD)/longrun/sim.log
 
 # MUTANTS
-mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+# A row builds its test as make test does, so its compiles hit the cache that make test filled. The
+# unmutated tests of the table must pass first, and after make test they are up to date. Rows run one
+# on each core, within MUTANT_MEMORY GB together.
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_TESTS := $(sort $(shell awk -F'\t' 'NR > 2 && $$9 ~ /^unit:/ {split($$9, test, " "); print substr(test[1], 6)}' \
+  $(MUTANT_TABLE)))
+MUTANT_MEMORY ?= 12
+
+mutants: $(foreach test,$(MUTANT_TESTS),$(BUILD)/unit/$(test)/run.ok)
+	$(PYTHON) dv/mutants/run_mutants.py --table $(MUTANT_TABLE) --build $(BUILD)/mutants --jobs $(JOBS) \
+	  --memory $(MUTANT_MEMORY) --coverage $(COVERAGE)
 
 # SYNTHESIS (outside CI)
 synth:
