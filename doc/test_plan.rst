@@ -18,8 +18,8 @@ test that relies on the engine count carries ``+engines=64``, and the
 testbench stops it on a build with another count. ``make test-dec-full`` runs
 the rest of the decoder error rates on the same build, outside CI.
 
-In ``make test`` the HD top-level testbench needs about 1.7 GB and from
-about 8 minutes on an idle machine to half an hour on a loaded one to build.
+In ``make test`` the HD top-level testbench needs about 2.6 GB and about
+ten minutes of Verilator time on one core to build, before its C++ compile.
 It verilates the HD engine once as a hierarchical block
 (``rtl/msn_hd_sim.vlt``) for its 64 instances, and the SD testbenches
 verilate the SD engine once in the same way (``rtl/msn_sd_sim.vlt``). These
@@ -111,8 +111,8 @@ Unit testbenches
        in the same-cycle read, the DR-1 repeat, the drop on more than two
        recorded positions, the pair-1 discard, the zero half, flush; reports
        the drop rate (DR-11). It stays at 16 engines because its build at 64,
-       with the syndrome store it contains, needs more memory than CI has
-       for it beside the other builds. The top-level decoder tests run the
+       with the syndrome store it contains, needs more memory than CI can
+       give it. The top-level decoder tests run the
        array at 64 engines.
    * - ``tb_msn_hd_window``
      - flips in every tile of both planes and every band position, output
@@ -746,7 +746,7 @@ The split keeps ``.ci/run`` within its time. It must pass in 90 minutes on a
 machine with two cores, with the builds, lint, elaboration, unit testbenches,
 model tests, mutants and proofs included. In the last regression the top-level
 tests took 12,390 s of HD and 3,329 s of SD simulation, as sums of the seconds
-of each test with its checks, run five at a time on a loaded 8-core machine.
+of each test with its checks, run five at a time on an 8-core machine.
 The CI lists take 2,022 s and 554 s of that. ``dv/tests/durations.txt`` keeps
 the seconds of every test from that run.
 
@@ -921,7 +921,7 @@ databases come from ``make test``, whose report merges exactly these runs.
      - 52 of 52
 
 We ran every test of the lists of ``make regress`` on the coverage builds of
-``make test``, five at a time beside other work on an 8-core machine. The
+``make test``, five at a time on an 8-core machine. The
 builds took 15 minutes, the HD tests 41 minutes and the SD tests 11 minutes.
 
 .. list-table::
@@ -988,7 +988,7 @@ Formal
 ``make formal`` runs every harness in ``dv/formal/`` first as concurrent
 assertions in Verilator under random traffic, at the sizes that ship, and then
 proves its properties with SymbiYosys at the sizes in its ``.sby`` file. CI
-runs it in its last step, beside the mutants. A missing tool, a failed
+runs it beside the product-size builds, at a lower priority. A missing tool, a failed
 simulation, a failed or undecided induction, or a cover point not reached
 fails the target. The proofs take two solver processes at a time.
 
