@@ -38,6 +38,9 @@ Synthesis, layout and netlists
   and window, the SD decoder buffers, output and schedule, and the decoder
   and SD engine shells in RTL, because Verilator needs about 20 kB per cell.
   No whole top has run as a netlist.
+* The engine array shell (about 152,000 cells without its engines and
+  records) and the SD output unit (140,103 cells) would fit the netlist test
+  but have not been tried in it.
 * In the netlist test ``DFFHQx4_ASAP7_75t_R`` is modeled from its Liberty
   function, because the platform model's timing-check table gives 2.5 times
   the C++. The run is two-state, so X is checked only by the unit reset
@@ -142,6 +145,13 @@ Design
 CI and regression
 -----------------
 
+* ``.ci/run`` misses its budgets. It took 42.3 minutes on eight cores
+  against about 30, and its 15,477 s of processor time need at least 129
+  minutes on two cores, against 90 and CI's limit of 120. The longest step on
+  eight cores is the Verilator lint of the HD top, which runs after the SD
+  lint instead of beside it, and the largest costs on two cores are the
+  mutant rows (3,510 s held to two cores), the top-level tests and the
+  testbench builds (test plan, CI and regression).
 * ``make test`` runs 50 HD and 11 SD top-level tests, chosen so that every
   feature and corner case runs and coverage is unchanged, because all 156 HD
   and 48 SD tests take about 15,700 s of simulation. The rest run in

@@ -742,13 +742,27 @@ a build are joined into one run, so the longest tests of all of them start
 first. The tests of ``tests_regress.txt`` and ``tests_sd_regress.txt`` came
 from the CI lists unchanged, with the same names, plusargs and checks.
 
-The split keeps ``.ci/run`` within its time. It must pass in 90 minutes on a
-machine with two cores, with the builds, lint, elaboration, unit testbenches,
-model tests, mutants and proofs included. In the last regression the top-level
-tests took 12,390 s of HD and 3,329 s of SD simulation, as sums of the seconds
-of each test with its checks, run five at a time on an 8-core machine.
-The CI lists take 2,022 s and 554 s of that. ``dv/tests/durations.txt`` keeps
-the seconds of every test from that run.
+``.ci/run`` must pass in 90 minutes on a machine with two cores and in
+about 30 minutes on eight, with the builds, lint, elaboration, unit
+testbenches, model tests, mutants and proofs included. The split brings the
+top-level part down to 2,022 s of HD and 554 s of SD simulation, against
+12,390 s and 3,329 s for every test. These are sums of the seconds of each
+test with its checks, run five at a time on an 8-core machine, and
+``dv/tests/durations.txt`` keeps the seconds of every test.
+
+``.ci/run`` starts the product-size builds first, with lint, the unit
+testbenches, the model tests and ``make formal`` beside them, and then runs
+the top-level tests, the elaboration and ``make mutants`` together. Every job
+count follows ``nproc``. On a clean clone with an empty ``HOME`` and eight
+cores (``bash .ci/run``), it passed in 42.3 minutes, 23 minutes of them in the
+first step, and used 15,477 s of processor time with 6.4 GB in its largest
+process. Four of the cores were shared with another job for about 12 minutes
+of the first step, so the figure is an upper bound. That processor time needs
+at least 129 minutes on two cores, so the two-core budget is not met, and the
+whole run was not timed under ``taskset -c 0,1`` on this tree (known issues).
+The coverage report of that run gave 2,600 of 2,605 lines (99.8%), 1,131 of
+1,139 branches (99.3%) and every cover point over 83 runs, and the mutants
+47 killed, 7 proved equivalent and M45 waived.
 
 We chose the CI lists by these rules:
 
@@ -1405,6 +1419,24 @@ assertion or its cycle watchdog. A build error, a line that no longer
 matches or a wall-clock time-out fails the target and is never a kill. A
 survivor fails the target unless a proof named in its resolution passes,
 or it is waived with a reason (at most two) or listed as a known issue.
+
+A row builds its testbench with the flags of ``make test`` (``COVERAGE=1``),
+and every testbench compiles its C++ through ccache in ``build/ccache``.
+``CCACHE_BASEDIR`` and ``CCACHE_NOHASHDIR`` let the copy of each row hit the
+entries that ``make test`` left. The unit testbenches are verilated without
+grouping their C++ files (``--output-groups 0``), so a one-line fault misses
+the cache only in the files of the module it changes. ``make mutants``
+depends on the unmutated unit tests, which must pass first. Rows start
+longest first, one on each core, and a row waits while the rows running
+would pass ``MUTANT_MEMORY`` GB with it. The four SD decoder rows run one
+seed of the line plan (``SD_DECODER_SEEDS=1`` in the test column), which
+kills or proves each of them.
+
+Held to two cores after ``make test`` (``taskset -c 0,1 make mutants``), the
+table took 29.6 minutes and 3,510 s of processor time, with 47 rows killed,
+7 proved equivalent and M45 waived. The slowest rows were M40 (828 s), M20
+(248 s, its proof included), M39 and M41 (about 210 s each) and M47 (207 s,
+its proof included).
 
 A fault that changes only a condition with no effect in either form is
 proved with eqy. A fault that changes only a reset value cannot be, because

@@ -124,9 +124,11 @@ and eqy with yices and Bitwuzla, and Python 3.11 with NumPy, galois and
 pytest. `make synth`, `make pnr` and `make gls` need the OpenROAD flow with
 the ASAP7 platform, and `make gls` also needs Icarus Verilog.
 
-The CI run (`.ci/run`) installs the Python packages it needs and runs
-`make lint test elab`, then `make mutants` and `make formal` side by side.
-`.ci/run` took CI_8 minutes on eight cores and CI_2 minutes held to two cores (test plan, CI and regression).
+The CI run (`.ci/run`) installs the Python packages and ccache that it needs and runs
+`make lint test elab`, `make formal` and `make mutants`, with job counts
+from `nproc`. It passed in 42 minutes on eight cores, above its aim of about 30,
+and needs more than its 90 minutes on two cores (test plan, CI and
+regression).
 
 | Target | What it runs |
 |---|---|
