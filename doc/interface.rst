@@ -764,14 +764,17 @@ Special cases:
   the block before it, so every block that arrives leaves once, in order.
 * Loss. A loss (``i_loss``, or ``i_sync`` falling) drops the block still being
   received. Ticks go on as a flywheel, every ``max(112, f(L) - f(L-1))``
-  cycles after the last tick, where f(L) is the last frame start before the
-  loss, so the blocks received before the loss are decoded and leave at their
-  normal time. Every flywheel tick that finds no complete block raises
-  ``o_lof_frame``, from the first block after a reset on. The next frame start
-  ends the flywheel, and a flywheel tick in the cycle of that frame start
-  still happens and counts. If no block is left in the decoder at that point,
-  the period timer starts afresh and the new blocks have the normal latency.
-  Otherwise the spacing rule applies to the next tick.
+  cycles after the last tick, so the blocks received before the loss are
+  decoded and leave at their normal time. Here f(L) and f(L-1) are the frame
+  starts of the two frames before the frame at which the loss is declared, or
+  of that frame and the one before it when its alignment word ends in the line
+  word after the one holding its first sample. Every flywheel tick that finds
+  no complete block raises ``o_lof_frame``, from the first block after a reset
+  on. The next frame start ends the flywheel, and a flywheel tick in the cycle
+  of that frame start still happens and counts. If no block is left in the
+  decoder at that point, the period timer starts afresh and the new blocks
+  have the normal latency. Otherwise the spacing rule applies to the next
+  tick.
 * Mode change. The SD build has a single mode, so the decoder never sees a
   mode change. It does not read ``mode`` and passes it on with the block.
   Drain frames, if a far end sends them, are blocks like any other.
@@ -929,7 +932,9 @@ with ``drain`` counting down from 8 to 1, ``next_mode`` set to the new mode
 and C = 0. The next frame is the first of the new mode and has
 ``chain_start``. The multiframe index runs on through the change. During the
 drain ``o_tx_tready`` falls when the ingress FIFO fills, so the client is held
-for at most 8 T of the old mode.
+for at most 8 T of the old mode. The first frame after the transmit path
+leaves reset is sent in the active mode without a drain, also when a set that
+changes the mode is applied at its boundary.
 
 ``PRBS_EN`` and ``TX_OH_USER`` of a committed set take effect in the first
 frame that starts after the set is applied, drain frames included. Only the
@@ -1044,7 +1049,8 @@ alignment word completed presync when that word starts in the line word that
 completes it. When the word starts in the previous line word, that frame has
 already passed and the frame after it is the lock frame. The frame mode is
 taken from the first header that decodes from the lock frame on, and blocks
-are delivered from that frame on. After that the mode changes only through a
+are delivered from the frame of that header on. The frames before it count as
+header errors and deliver no block. After that the mode changes only through a
 drain.
 
 A change of frame length takes effect at the first frame start after the
@@ -1262,8 +1268,9 @@ rejected with ``IRQ_STATUS.RX_CFG_REJECTED``, and the active configuration
 stays.
 
 A set with the W in force applies at the next receive frame boundary, and its
-passes take effect from the next period. A set that changes W is taken at that
-boundary but waits until the window is empty, which happens at a receive
+passes take effect from the next period to start (period f - 1, in cycle
+c(f) + D_P, for a set applied at frame f). A set that changes W is taken at
+that boundary but waits until the window is empty, which happens at a receive
 mode change (see Schedule), after a loss or at an RX soft reset. A window that
 holds no block at the boundary takes the set there without a wait, and a block
 that enters in the cycle of the boundary counts as held. During the wait:
@@ -1322,11 +1329,18 @@ c(L), where frame L+1 is the frame at which the loss is declared. When the
 line stops without a loss, the last period issues all its slots. Once the last block received before
 the loss has left, the window is empty and the period timer stops. It starts
 again with the first block after sync returns, and the skipped frames count in
-``CNT_LOF_FRAMES``. One count is added at the start of every flywheel period
-in which no block enters the window, from the loss until a block opens a new
-window. While the window is empty the flywheel step still marks these periods,
-although no slot issues. An RX soft reset ends the count, and a loss before
-the first window after a reset or an RX soft reset adds none.
+``CNT_LOF_FRAMES``. One count is added in cycle P(n) - 3, when the decoder
+prepares flywheel period n, for every flywheel period in which no block enters
+the window. While the window is empty the flywheel step still marks these
+periods, although no slot issues. The count ends with the block b that opens a
+new window, and a period prepared in or before cycle g(b) + 11, in which the
+first beat of block b reaches the decoder, still counts. Here g(b) is the cycle
+in which the line word that completes row R - 1 of block b is accepted, with
+R = 8 at m = 256, 5 at m = 320 and 4 otherwise, so on a continuous line that
+cycle is h(b) + 12 or h(b) + 13 (h as defined below). An RX soft reset ends
+the count, so a period prepared in or before the first cycle of the reset
+counts. A loss before the first window after a reset or an RX soft reset adds
+none.
 
 A mode change starts an empty window. When the first block of the new mode
 arrives, the drain blocks of the old mode that are still in the window are
@@ -1407,9 +1421,11 @@ The ``bip8`` field of an output block is compared with the BIP-8 of the block
 output before it only when the two blocks form a pair, as defined under
 Window, and neither had a header error. The block that opens a window has no
 pair with the block before it, even when the headers continue one chain. After
-a loss, the blocks that arrive before the window has emptied are not output,
-and the comparison starts again with the second block of the new window. Drain
-blocks that are output are compared with each other like any other blocks.
+a loss, a block n enters only when the window is empty and c(n) is no earlier
+than the output start of the last block received before the loss. The blocks
+that arrive before it are not output, and the comparison starts again with the
+second block of the new window. Drain blocks that are output are compared with
+each other like any other blocks.
 
 Registers
 ---------
@@ -1446,10 +1462,14 @@ and write-only registers. Reserved bits read 0.
      - RO
      - see fields
      - 1:0 ``RX_STATE`` (0 hunt, 1 presync, 2 sync), 3:2 ``RX_ROTATION``
-       (0, 90, 180, 270 degrees), 4 ``TX_COMMIT_PENDING``, 5
-       ``RX_COMMIT_PENDING``, 6 ``TX_DRAIN``, 7 ``RX_CFG_WAIT``, 13:8
-       ``RX_MODE``, 14 ``RX_MODE_VALID``, 15 ``PRBS_LOCK``, 21:16 ``TX_MODE``
-       (mode of the frame being sent, updated at each frame start)
+       (0, 90, 180, 270 degrees) of the last hunt match, 4
+       ``TX_COMMIT_PENDING``, 5 ``RX_COMMIT_PENDING``, 6 ``TX_DRAIN``, 7
+       ``RX_CFG_WAIT``, 13:8 ``RX_MODE``, 14 ``RX_MODE_VALID`` (1 once a
+       header has given the mode since sync was gained, 0 out of sync), 15
+       ``PRBS_LOCK``, 21:16 ``TX_MODE`` (mode of the frame being sent,
+       updated at each frame start, and 8 HD or 1 SD from ``i_rst_n`` or
+       ``CTRL.TX_SRST`` until the next frame starts, whatever ``TX_ACTIVE``
+       holds)
    * - 0x00C
      - ``IRQ_STATUS``
      - W1C
@@ -1467,9 +1487,10 @@ and write-only registers. Reserved bits read 0.
    * - 0x018
      - ``BUILD_ID``
      - RO
-     - 0x0100_4000 HD, 0x0100_1001 SD
-     - 7:0 ``BUILD`` (0 HD, 1 SD), 15:8 ``ENGINES`` (decoder engines of the
-       build, 64 HD, 16 SD), 23:16 ``MINOR``, 31:24 ``MAJOR`` (version 1.0)
+     - 0x0100_4000 HD at 64 engines, 0x0100_1001 SD
+     - 7:0 ``BUILD`` (0 HD, 1 SD), 15:8 ``ENGINES`` (E, the decoder engines
+       of the build, for example 0x10 at 16), 23:16 ``MINOR``, 31:24
+       ``MAJOR`` (version 1.0)
    * - 0x020
      - ``TX_CFG``
      - RW
@@ -1520,13 +1541,14 @@ and write-only registers. Reserved bits read 0.
      - ``RX_OH_USER``
      - RO
      - 0
-     - ``user`` of the last received frame
+     - ``user`` of the last block output
    * - 0x048
      - ``RX_OH_STATUS``
      - RO
      - 0
-     - 7:0 last payload count, 8 ``remote_defect``, 9
-       ``remote_uncorrectable``, 15:10 remote mode from ``config_echo``
+     - 7:0 payload count used (0 when the majority is above C_max), 8
+       ``remote_defect``, 9 ``remote_uncorrectable``, 15:10 remote mode from
+       ``config_echo``, all of the last block output
    * - 0x050
      - ``LATENCY``
      - RO
@@ -1537,7 +1559,7 @@ and write-only registers. Reserved bits read 0.
      - ``CNT_SNAPSHOT``
      - WO
      - 0
-     - write 1 to bit 0 to copy every counter into its snapshot
+     - write 1 to bit 0 to copy every counter into its snapshot, reads 0
    * - 0x100 + 8i
      - ``CNT_<name>`` low
      - RO
@@ -1613,7 +1635,7 @@ receive set is checked only against the ranges of the configuration limit
 build has no decoding window for its engines to fill. A set that changes W applies at its frame boundary
 like any other, so ``STATUS.RX_CFG_WAIT`` and ``CNT_DECODE_DROP`` read
 0. ``CNT_SD_OVERRUN`` and ``IRQ_STATUS.SD_OVERRUN`` are driven only in the SD
-build, and there ``STATUS.TX_MODE`` reads the SD mode (1) from reset.
+build.
 
 Shadow and commit
 ~~~~~~~~~~~~~~~~~
@@ -1629,10 +1651,13 @@ active set reads back changed from the second cycle after the write. Applying
 sets ``IRQ_STATUS.TX_CFG_APPLIED`` or ``RX_CFG_APPLIED``. ``TX_ACTIVE``,
 ``RX_ACTIVE`` and ``RX_PASSES_ACTIVE`` read the set in force.
 
-A receive set applied at the start of frame f judges the alignment words from
-frame f + 1 on. The alignment word of frame f is judged before its frame start
-is given, so it keeps the tolerance of the set before. This holds in both
-builds, also for a set that has waited for an empty window.
+The receive boundary of frame f is cycle c(f) + 5, in which the aligner flags
+its start (c as under HD decoder, Schedule), so a receive commit whose access
+phase is before that cycle applies at frame f. A receive set applied at the
+start of frame f judges the alignment words from frame f + 1 on. The alignment
+word of frame f is judged before its frame start is given, so it keeps the
+tolerance of the set before. This holds in both builds, also for a set that has
+waited for an empty window.
 
 The transmit boundary is defined by the frame counter. Let F(n) be the cycle
 in which ``CNT_TX_FRAMES`` counts frame n, so that a ``CNT_SNAPSHOT`` written

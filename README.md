@@ -82,7 +82,7 @@ top-level test, those of `make test` included.
 |---|---|---|
 | HD: 400 Gb/s of client payload in every mode at two or more passes, 20 back-to-back frames, no FIFO overflow, no line stall | 400 Gb/s sent in all 15 modes, `o_tx_tready` never low, 0 underruns, peak ingress level 66 words (m = 256) to 198 words (m = 512) of 512. 400 Gb/s received at 64 engines and two passes in all 15 modes at W = 7 and in the 12 modes with m = 320 to 512 at W = 8, no underrun, words bit for bit with the model | `make regress` (`tx_rate_*`, `rx_rate_*`, `rx_rate_w8_*`) |
 | SD: 200 Gb/s at six half-iterations | 199.7 Gb/s taken over 20 back-to-back frames at 126.7 cycles, `o_tx_tready` never low, 0 underruns, every word delivered once and in order (longest transit 612 cycles). 200.0 Gb/s over 100 frames in the decoding tests, 199.9 Gb/s with frames 124 cycles apart | `make regress` (`sd_rate_200g`, `sd_dec_*`, `sd_pace124`) |
-| HD latency fixed per mode, identical for every error pattern, at most (W+1) T + 256 cycles, reported per mode | the same for every frame, equal to `LATENCY`, within the limit in every mode (table below) | `make regress` (`rx_latency`, `rx_latency_256_4`, `rx_rate_*`, `rx_rate_w8_*`) |
+| HD latency fixed per mode, identical for every error pattern, at most (W+1) T + 256 cycles, reported per mode | fixed per mode and first data slot, equal to `LATENCY`, within the limit in every mode (table below) | `make regress` (`rx_latency`, `rx_latency_256_4`, `rx_rate_*`, `rx_rate_w8_*`) |
 | SD latency fixed, at most 3 T + 256 = 628 cycles | 426 to 429 cycles, the same for every block with the same first data slot, `LATENCY` read back equal | `make regress` (`sd_rate_200g`, `sd_dec_*`, `sd_pace124`, `sd_prbs`) |
 | Lock within 3 frames from any bit offset and rotation | HD 1.03 frames (m = 512) and 1.15 frames (m = 256, t = 4), worst over 4 rotations and 12 offsets. SD 1.05 frames at most from 8 offsets at 0 and 180 degrees | `make regress` (`rx_lock_*`, `sd_lock`) |
 | Loss of frame after 5 bad alignment words | HD on the fifth, not the fourth. SD 630 cycles after a 3-sample slip, then relock with `CNT_LOF` = 1. No false loss in 50,000 frames at BERs of 1e-4 and 2e-2 with `RX_CFG.TOL` = 6 (m = 256) | `make regress` (`rx_case_loss5`, `sd_loss`), `make longrun` |
@@ -99,10 +99,11 @@ top-level test, those of `make test` included.
 
 Measured by `make test` (`rx_rate_*` and `rx_rate_w8_*`) at 64 engines and
 two passes, from the line word holding frame bit 128 to the first client
-word, on every frame of 24. The value is the same for every frame with the
-same first data slot and differs by one cycle between slots, so a range is
-given. `LATENCY` reads back the measured value. W = 8 with two passes is
-legal from m = 320 on.
+word, on every frame of 24. The value differs by one cycle between first
+data slots, so a range is given. A frame whose bit 128 falls in the line word
+after its header bit 0 reads one cycle less, and a single value in the table
+is that of the other frames. `LATENCY` reads back the measured value. W = 8
+with two passes is legal from m = 320 on.
 
 | m | t | W | passes | cycles | limit (W+1) T + 256 |
 |---|---|---|---|---|---|
