@@ -241,12 +241,13 @@ module msn_rx_egress
       count
   ));
 
+  // The disable covers only the cycles in reset, so a check that reads the cycle before also
+  // requires that cycle to be out of reset. The formatter is kept off because it splits $past.
+  // verilog_format: off
   a_count_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst) !$past(
-      o_block_out
-  ) |-> $stable(
-      o_oh_status[SLOT_W-1:0]
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
+                   $past(i_rst_n && !i_srst && !o_block_out) |-> $stable(o_oh_status[SLOT_W-1:0]));
+  // verilog_format: on
 `endif
 
 endmodule

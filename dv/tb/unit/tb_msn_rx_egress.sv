@@ -562,6 +562,62 @@ module tb_msn_rx_egress;
     end
   endtask
 
+  // The block reset lasts exactly one cycle, in the second block, and the next block starts in
+  // the first cycle after it. The last round runs the SD build.
+  task automatic test_block_reset();
+    mode_t mode;
+    block_cfg_t cfg;
+    int beats;
+    for (int round = 0; round < 4; round++) begin
+      sd_active = round == 3;
+      if (sd_active) mode = MODE_RESET_SD;
+      else begin
+        mode = '{
+            t_sel: t_sel_e'($urandom_range(2)),
+            m_sel: m_sel_e'($urandom_range(4)),
+            code: CODE_HD
+        };
+      end
+      line_w = line_w_of(mode);
+      beats = int'(mode_m(mode.m_sel) / mode_rows_per_beat(mode.m_sel));
+      for (int i = 0; i < 3; i++) begin
+        cfg = default_cfg(mode, i != 0);
+        cfg.count = count_max_of(mode);
+        cfg.count_field = cfg.count;
+        build_block(cfg);
+      end
+      burst = 1;
+      align_start();
+      fork
+        send_blocks(mode);
+        begin
+          repeat (beats + $urandom_range(beats)) @(posedge clk);
+          @(negedge clk);
+          rst_n = 1'b0;
+        end
+      join_any
+      disable fork;
+      beat_valid = 1'b0;
+      beat_q.delete();
+      word_expect_q.delete();
+      oh_expect_q.delete();
+      previous_valid = 0;
+      @(negedge clk);
+      rst_n = 1'b1;
+
+      for (int i = 0; i < 3; i++) begin
+        cfg = default_cfg(mode, 1);
+        cfg.slot_errors = $urandom_range(4);
+        build_block(cfg);
+      end
+      block_start_bits = cycle * line_w;
+      send_blocks(mode);
+      finish_run($sformatf("one-cycle block reset %0d", round));
+    end
+    sd_active = 1'b0;
+    line_w = HD_LINE_W;
+  endtask
+
   // Every SD block ends with 545 stuff bits and 17 parity rows, more than a slot, and no word
   // may come from them.
   task automatic test_sd();
@@ -622,6 +678,7 @@ module tb_msn_rx_egress;
     test_full_rate();
     test_overhead_and_bip();
     test_soft_reset();
+    test_block_reset();
     test_sd();
 
     $display("TEST PASSED");
