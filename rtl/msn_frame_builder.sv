@@ -559,10 +559,13 @@ module msn_frame_builder
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
                    state_r == FRAME_HEADER |-> credit_ok);
 
+  // The disable covers only the cycles in reset, so a check that reads the cycle before also
+  // requires that cycle to be out of reset.
   // verilog_format: off
   a_apply_before_header :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst)
-                   issue_header |-> $past(o_cfg_apply || !i_cfg_pending || o_drain));
+                   issue_header && $past(i_rst_n && !i_srst)
+                   |-> $past(o_cfg_apply || !i_cfg_pending || o_drain));
   // verilog_format: on
 `endif
 

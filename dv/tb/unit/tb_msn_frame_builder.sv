@@ -787,6 +787,17 @@ module tb_msn_frame_builder;
     wait_frames(4);
     ready_mode = READY_RANDOM;
 
+    // resets of exactly one cycle in mid-traffic, with a set pending across them
+    ready_mode = READY_ALWAYS;
+    for (int i = 0; i < 4; i++) begin
+      repeat ($urandom_range(40, 400)) @(negedge clk);
+      commit(hd(m_sel_e'(i + 1), T_2), 1'b0);
+      if (i % 2 == 0) full_reset(1);
+      else soft_reset(1, i == 3, hd(M_256, T_3));
+      wait_frames(4);
+    end
+    ready_mode = READY_RANDOM;
+
     // builder rate with a free output and a full FIFO, one beat per cycle
     client_percent = 100;
     lag_percent = 0;
