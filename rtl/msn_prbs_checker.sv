@@ -255,9 +255,11 @@ module msn_prbs_checker
   a_disable_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !enable_r |=> loading_r ##1 !lock_r);
 
+  // The disable covers only the cycles in reset, so a check that reads earlier cycles also
+  // requires those cycles to be out of reset.
   a_loss_from_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_lock_loss |-> $past(lock_r) && !lock_r && loading_r == !$past(word_valid_r))
+    o_lock_loss && $past(i_rst_n) |-> $past(lock_r) && !lock_r && loading_r == !$past(word_valid_r))
   else $error("loss of lock without a reload from lock");
 
   a_error_range :
@@ -266,7 +268,7 @@ module msn_prbs_checker
 
   a_count_from_check :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n, 3) && o_error |-> $past(check_r, 3))
+    $past(i_rst_n) && $past(i_rst_n, 2) && $past(i_rst_n, 3) && o_error |-> $past(check_r, 3))
   else $error("errors counted for a word that was not checked");
 `endif
   // verilog_format: on

@@ -258,7 +258,7 @@ module tb_msn_prbs_checker;
   endtask
 
   task automatic apply_reset(int cycles);
-    // Counts of words still in the pipeline are lost with the reset.
+    // Counts and losses of words still in the pipeline are lost with the reset.
     rst_n = 1'b0;
     @(negedge clk);
     foreach (count_queue[i]) begin
@@ -269,6 +269,7 @@ module tb_msn_prbs_checker;
     end
     count_queue.delete();
     lock_queue.delete();
+    ref_losses -= loss_queue.size();
     loss_queue.delete();
     ref_loading = 1'b1;
     ref_run = 0;
@@ -407,6 +408,19 @@ module tb_msn_prbs_checker;
     gap_percent = 30;
     send_clean(20);
     expect_lock(1'b1, "after reset");
+
+    // ONE-CYCLE RESETS, IN ERRORS AND IN A LOSS OF LOCK
+    gap_percent = 0;
+    send_with_errors(10, 5);
+    apply_reset(1);
+    send_clean(RELOAD_WORDS + 8);
+    send_with_errors(RELOAD_WORDS, 3);
+    apply_reset(1);
+    send_clean(3);
+    send_with_errors(3, 4);
+    gap_percent = 30;
+    send_clean(20);
+    expect_lock(1'b1, "after one-cycle resets");
 
     // SOFT RESET IN THE MIDDLE
     gap_percent = 0;
