@@ -266,15 +266,17 @@ module msn_hd_engine_locator
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The disable covers only the cycles in reset, so the cycle read by $past must be out of reset
+  // too. The formatter is kept off because it splits $past calls over lines.
+  // verilog_format: off
   a_degree_within_t :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid1_r && $past(
-      i_t_sel
-  ) != T_4 |-> sigma4_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid1_r && $past(i_rst_n && i_t_sel != T_4) |-> sigma4_r == '0);
 
   a_degree_within_t2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid1_r && $past(
-      i_t_sel
-  ) == T_2 |-> sigma3_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid1_r && $past(i_rst_n && i_t_sel == T_2) |-> sigma3_r == '0);
+  // verilog_format: on
 
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));

@@ -573,6 +573,16 @@ module tb_msn_hd_engine;
       if (gap_rate != 0 && $urandom_range(gap_rate) == 0) idle();
       drive(make_vector(tag++));
     end
+
+    // ONE-CYCLE RESET IN A BACK-TO-BACK STREAM
+    // The decodes in flight and the one offered in the reset cycle are lost, and the next one is
+    // offered in the first cycle after the reset.
+    for (int n = 0; n < 2 * LATENCY; n++) drive(make_vector(tag++));
+    rst_n <= 1'b0;
+    drive(make_vector(tag++));
+    pending.delete();
+    rst_n <= 1'b1;
+    for (int n = 0; n < 200; n++) drive(make_vector(tag++));
     in_valid <= 1'b0;
 
     repeat (LATENCY + 4) @(posedge clk);
