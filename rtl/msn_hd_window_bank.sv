@@ -95,11 +95,13 @@ module msn_hd_window_bank #(
   else $error("fill read of word %0d beyond the bank depth", i_fill_addr);
 
   // The plane gives every bank one delayed write address, which must be the word this bank read
-  // two cycles before. The formatter is kept off because it splits the $past call over lines.
+  // two cycles before. The disable covers only the cycles in reset, so both cycles read by $past
+  // must be out of reset too. The formatter is kept off because it splits the $past call.
   // verilog_format: off
   write_back_addr_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   commit_rr |-> i_commit_wr_addr == $past(i_commit_addr, 2))
+                   commit_rr && $past(i_rst_n) && $past(i_rst_n, 2)
+                   |-> i_commit_wr_addr == $past(i_commit_addr, 2))
   else $error("commit write to word %0d, not the word read", i_commit_wr_addr);
   // verilog_format: on
 `endif

@@ -308,11 +308,21 @@ module tb_msn_hd_window;
   // At line rate the period is floor(T) and commits take min(N, period) consecutive cycles from
   // commit_phase on, wrapping at the period end, which is the scheduler's order shifted in time.
   // A start phase of 0 or more puts the output start that many cycles after the first commit read
-  // of its period, and a negative one draws the phase.
+  // of its period, and a negative one draws the phase. A case given an abort period stops two
+  // cycles after the output start of that period, with the block still being read, and leaves its
+  // traffic to the reset of the next case.
   task automatic run_case(m_sel_e case_m_sel, int case_window, int case_passes, int case_line_rate,
-                          int start_phase = -1);
+                          int start_phase = -1, int reset_cycles = 4, int abort_period = -1);
     int line_period;
     string pace;
+
+    // The reset starts before the case settings change, so the monitors skip the traffic of an
+    // aborted case.
+    @(negedge clk);
+    rst_n = 1'b0;
+    ingest_valid = 1'b0;
+    commit_valid = 1'b0;
+    out_start = 1'b0;
 
     m_sel = case_m_sel;
     window = case_window;
@@ -365,11 +375,6 @@ module tb_msn_hd_window;
     sum_ones = 0;
     sum_zeros = 0;
 
-    @(negedge clk);
-    rst_n = 1'b0;
-    ingest_valid = 1'b0;
-    commit_valid = 1'b0;
-    out_start = 1'b0;
     ingest_beat = '0;
     ingest_data = '0;
     ingest_slot = '0;
@@ -380,7 +385,7 @@ module tb_msn_hd_window;
     commit_pos = '0;
     out_slot = '0;
     out_mode = mode;
-    repeat (4) @(negedge clk);
+    repeat (reset_cycles) @(negedge clk);
     rst_n = 1'b1;
 
     cycle = 0;
@@ -429,6 +434,11 @@ module tb_msn_hd_window;
         end
         cycle++;
         if (cycle > longint'(MAX_CYCLES)) $fatal(1, "watchdog: %0d cycles", cycle);
+        if (p == abort_period && c == out_at + 2) begin
+          $display("case %0d: stopped in period %0d with the output running", case_count, p);
+          case_count++;
+          return;
+        end
       end
     end
 
@@ -507,6 +517,10 @@ module tb_msn_hd_window;
       run_case(pick_m, pick_window, pick_passes, pick_line_rate, pick_phase);
     end else begin
       run_case(m_sel_e'($urandom % 5), 5 + $urandom % 4, 1 + $urandom % 2, 0);
+      // A reset of one cycle with the output, commits and band fills of the last case in flight
+      pick_window = 5 + $urandom % 4;
+      run_case(m_sel_e'($urandom % 5), pick_window, 1, 1, -1, 4, pick_window + 2);
+      run_case(m_sel_e'($urandom % 5), 5 + $urandom % 4, 1 + $urandom % 2, 0, -1, 1);
       // Smaller E truncates the schedule, so every cycle of the period carries a commit and the
       // slack is only reported.
       for (int sel = 0; sel < NUM_M; sel++) begin
