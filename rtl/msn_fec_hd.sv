@@ -440,12 +440,13 @@ module msn_fec_hd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_apply |-> rx_pending);
 
   // While blocks are in the window the decoder runs on the W of RX_ACTIVE, and it waits for
-  // another W exactly while the register block holds a set for an empty window. The formatter is
+  // another W exactly while the register block holds a set for an empty window. The disable covers
+  // only the cycles in reset, so the cycle read by $past must be out of reset too. The formatter is
   // kept off because it splits the $past call over lines.
   // verilog_format: off
   ap_rx_window_in_force :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !rx_cfg_idle && $past(!rx_cfg_idle)
+                   !rx_cfg_idle && $past(i_rst_n && !rx_cfg_idle)
                    |-> rx_cfg_wait == (rx_request.window != rx_active.window));
   // verilog_format: on
 `endif
