@@ -339,7 +339,9 @@ Measured output time
 --------------------
 
 The unit testbench (``tb_msn_hd_window``) runs one relaxed case and fifteen
-line-rate cases per seed. For each m the line-rate cases take the legal
+line-rate cases per seed. Between them, a line-rate case is stopped two cycles
+after an output start and a relaxed case follows it with a reset of exactly
+one cycle. For each m the fifteen line-rate cases take the legal
 configuration with the largest N at E = 64 and three start phases at which the
 bound leaves band 0 no slack (``+phase`` selects one in a single case). The
 period is floor(T), and the commits of a period take min(N, floor(T))

@@ -18,6 +18,12 @@ test that relies on the engine count carries ``+engines=64``, and the
 testbench stops it on a build with another count. ``make test-dec-full`` runs
 the rest of the decoder error rates on the same build, outside CI.
 
+The block takes a reset of any length, down to one cycle. Concurrent
+assertions are disabled only in the cycles in which their reset is asserted,
+so an assertion that reads earlier cycles (``$past``, ``$stable``, ``$rose``,
+``$fell``) also requires each cycle it reads to be out of reset. Otherwise a
+one-cycle reset would compare state from before the reset with reset values.
+
 In ``make test`` the HD top-level testbench needs about 2.6 GB and about
 ten minutes of Verilator time on one core to build, before its C++ compile.
 It verilates the HD engine once as a hierarchical block
@@ -81,7 +87,9 @@ Unit testbenches
        first cycle after it
    * - ``tb_msn_frame_builder``
      - header codewords, descrambled overhead fields, sigma-delta slots,
-       PRBS31, drains and a commit held by a drain, resets in mid-traffic
+       PRBS31, drains and a commit held by a drain, resets in mid-traffic,
+       among them block and soft resets of exactly one cycle with a set
+       pending
    * - ``tb_msn_hd_encoder``
      - zero syndrome of every component in all 15 modes over chains of blocks,
        under random stalls and a soft reset
@@ -99,11 +107,14 @@ Unit testbenches
        errors, prediction, LOM, drain and mode switch, loss
    * - ``tb_msn_rx_egress``
      - extraction for every mode with random counts, BIP-8 errors,
-       ``o_rx_tuser``, soft reset in mid-traffic
+       ``o_rx_tuser``, soft reset in mid-traffic, a block reset of exactly one
+       cycle in mid-traffic in both builds with the next block in the first
+       cycle after it
    * - ``tb_msn_hd_engine``
      - exact correction of 0 to t errors for every m and t, t+1 and t+2
        errors against a behavioural Berlekamp-Massey reference, the parity
-       bit, edge positions, the zero column, one issue per cycle
+       bit, edge positions, the zero column, one issue per cycle, a reset of
+       exactly one cycle in a back-to-back stream
    * - ``tb_msn_hd_engine_array``
      - 16 engines with the real syndrome store, against a bit-level window
        model in the testbench: random chains in all five m, pass and random
@@ -118,8 +129,9 @@ Unit testbenches
      - flips in every tile of both planes and every band position, output
        against a bit-level window model in the testbench, and the bank-port
        assertion under the commit patterns of the worst legal configuration
-       of every m at their zero-slack start phases. It runs at 64 engines and
-       again at 16
+       of every m at their zero-slack start phases, a reset of exactly one
+       cycle with an output, commits and band fills in flight. It runs at 64
+       engines and again at 16
    * - ``tb_msn_hd_syndrome_store``
      - the stored-syndrome invariant in every cycle at 16 engines under
        random ingest and commits, against a window model in the testbench,
@@ -134,8 +146,9 @@ Unit testbenches
        client word
    * - ``tb_msn_prbs_checker``
      - lock, exact error counts (single bits, bursts, several per word),
-       loss of lock after 64 errored words and relock, gaps, resets, against
-       a bit-serial PRBS31 reference
+       loss of lock after 64 errored words and relock, gaps, resets (two of
+       exactly one cycle, one with a loss of lock in flight), against a
+       bit-serial PRBS31 reference
    * - ``tb_msn_sd_encoder``
      - product-code beats against vectors from the model, every row and
        column syndrome zero, gaps, output stalls, resets in mid-block
