@@ -160,10 +160,18 @@ sta_env = DESIGN_NAME=$(1) STA_LIBS="$(STA_LIBS)" SDC_FILE=$(PROJECT_ROOT)/syn/c
 .SECONDEXPANSION:
 
 # SYNTHESIS AND TIMING
-synth: $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(UNITS))) \
-  $(addprefix $(WORK)/,$(addsuffix /repaired.rpt,$(filter $(REPAIR_UNITS),$(UNITS))))
+# A unit fails on a negative or missing slack, worst or register to register, in its final
+# report, which for a repaired unit is the one after repair. Black boxes are checked as well.
+# Every report is written before the check, so a parent is still timed when a black box fails.
+synth_units := $(foreach unit,$(UNITS),$(call box_units,$(unit)) $(unit))
+final_reports := $(foreach unit,$(synth_units),$(WORK)/$(unit)/$(if $(filter $(unit),$(REPAIR_UNITS)),repaired,timing).rpt)
+synth: $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(synth_units))) $(final_reports)
 	grep -h "^SUMMARY\|^REPAIRED" $^ > $(WORK)/summary.txt
-	cat $(WORK)/summary.txt
+	status=0; for report in $(final_reports); do \
+	  grep -Eq "^(SUMMARY|REPAIRED) .* slack_ps=[0-9]+ internal_ps=([0-9]+|none) " $$report || \
+	  { echo "FAILED $$(basename $$(dirname $$report)) negative or missing slack" >> $(WORK)/summary.txt; \
+	    status=1; }; \
+	done; cat $(WORK)/summary.txt; exit $$status
 
 # OpenSTA reads no parameters, so the ones Yosys writes on black box instances are removed.
 $(addprefix $(WORK)/,$(addsuffix /timing.rpt,$(ALL_UNITS))): $(WORK)/%/timing.rpt: \
@@ -248,17 +256,20 @@ pnr: $(addprefix pnr-,$(BLOCKS))
 	cat $(foreach unit,$(BLOCKS),$(WORK)/$(unit)/pnr.rpt) > $(WORK)/pnr_summary.txt
 	cat $(WORK)/pnr_summary.txt
 
+# The exit status of the flow is kept in flow.status and read by the report, which still writes
+# the line of a block whose flow failed.
 pnr-%:
 	mkdir -p $(WORK)/$*
-	-$(call pnr_flow,$*) $(or $(PNR_TARGET),$(call pnr_stop,$*)) > $(WORK)/$*/pnr.log 2>&1
+	$(call pnr_flow,$*) $(or $(PNR_TARGET),$(call pnr_stop,$*)) > $(WORK)/$*/pnr.log 2>&1; \
+	  echo $$? > $(WORK)/$*/flow.status
 	$(MAKE) pnr-report-$*
 
 # Reads a finished block without running any step of the flow.
 pnr-report-%:
-	$(call pnr_flow,$*) RUN_SCRIPT=$(PROJECT_ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
-	  run 2>&1 | grep "^PNR $* " > $(WORK)/$*/pnr.rpt.tmp; \
-	  status=$$?; cat $(WORK)/$*/pnr.rpt.tmp; [ $$status = 0 ] && ! grep -q FAILED $(WORK)/$*/pnr.rpt.tmp
-	mv $(WORK)/$*/pnr.rpt.tmp $(WORK)/$*/pnr.rpt
+	export PNR_FLOW_STATUS=$$(cat $(WORK)/$*/flow.status 2>/dev/null); $(call pnr_flow,$*) \
+	  RUN_SCRIPT=$(PROJECT_ROOT)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report run 2>&1 | \
+	  grep "^PNR $* " > $(WORK)/$*/pnr.rpt || echo "PNR $* FAILED no report line" > $(WORK)/$*/pnr.rpt; \
+	  cat $(WORK)/$*/pnr.rpt; ! grep -q FAILED $(WORK)/$*/pnr.rpt
 
 # GATE-LEVEL RUNS
 # These units run as netlists in one top-level test of each build, with the rest of the top in RTL

@@ -7,8 +7,20 @@ if { [info exists ::env(PNR_BLOCK)] } {
   set unit $::env(DESIGN_NAME)
 }
 
+# FLOW EXIT STATUS
+# make pnr keeps the exit status of the flow in PNR_FLOW_STATUS. A block whose flow failed, or
+# whose status is not known, fails even when its results look complete.
+set reasons {}
+set flow_exit unknown
+if { [info exists ::env(PNR_FLOW_STATUS)] && [string is integer -strict $::env(PNR_FLOW_STATUS)] } {
+  set flow_exit $::env(PNR_FLOW_STATUS)
+}
+if { $flow_exit ne "0" } {
+  lappend reasons flow_exit
+}
+
 proc fail { message } {
-  puts "PNR $::unit FAILED $message"
+  puts "PNR $::unit FAILED $message flow_exit=$::flow_exit"
   exit 1
 }
 
@@ -76,7 +88,11 @@ proc corner_slacks { } {
       if { ![string is double -strict $slack] || abs($slack) > 1e6 } {
         fail "step=$::last_step no $check path at $corner"
       }
-      lappend slacks [format "%s_%s=%.0f" $check [string tolower $corner] $slack]
+      set name ${check}_[string tolower $corner]
+      if { $slack < 0 } {
+        lappend ::reasons $name
+      }
+      lappend slacks [format "%s=%.0f" $name $slack]
     }
   }
   return [join $slacks]
@@ -88,7 +104,7 @@ proc corner_slacks { } {
 if { [lsearch {3_3_place_gp 3_4_place_resized 3_5_place_dp} $last_step] >= 0 } {
   load_design $last_step.odb 2_floorplan.sdc
   estimate_parasitics -placement
-  puts "PNR $unit FAILED step=$last_step [count_cells] estimated [corner_slacks] $usage"
+  puts "PNR $unit FAILED step=$last_step [count_cells] estimated [corner_slacks] flow_exit=$flow_exit $usage"
   exit 1
 }
 if { $last_step ne "6_report" } {
@@ -101,8 +117,26 @@ if { [llength $matches] == 0 } {
   fail "step=$last_step no violation count in 5_2_route.log"
 }
 set violations [lindex $matches end]
+if { $violations != 0 } {
+  lappend reasons drc
+}
 
 load_design 6_final.odb 6_final.sdc
+
+# UNROUTED NETS
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [lsearch {POWER GROUND} [$net getSigType]] >= 0 } {
+    continue
+  }
+  set pin_count [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pin_count >= 2 && [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+if { $unrouted != 0 } {
+  lappend reasons unrouted
+}
 
 # SLACK AT EACH CORNER
 # The flow extracts one set of parasitics, which is read for every corner.
@@ -112,4 +146,9 @@ if { ![file readable $spef] } {
   fail "step=$last_step missing 6_final.spef"
 }
 read_spef $spef
-puts "PNR $unit step=$last_step [count_cells] [corner_slacks] drc=$violations $usage"
+set figures "step=$last_step [count_cells] [corner_slacks] drc=$violations unrouted=$unrouted"
+if { [llength $reasons] > 0 } {
+  puts "PNR $unit FAILED reasons=[join $reasons ,] $figures flow_exit=$flow_exit $usage"
+  exit 1
+}
+puts "PNR $unit $figures flow_exit=$flow_exit $usage"
