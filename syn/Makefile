@@ -3,8 +3,8 @@ PROJECT_ROOT := $(abspath ..)
 # synthesized and timed one at a time. The syndrome store, engine array and window at E = 64
 # take too long and too much memory for a routine run, so they run only when named in UNITS
 # (HD_UNITS names all three).
-UNITS ?= msn_regs msn_perf_mon msn_tx_ingress msn_frame_builder msn_hd_encoder msn_tx_gearbox \
-  msn_rx_aligner msn_rx_deframer msn_rx_egress msn_hd_engine msn_hd_scheduler
+UNITS ?= msn_regs msn_perf_mon msn_tx_ingress msn_frame_builder msn_tx_gearbox msn_rx_aligner \
+  msn_rx_deframer msn_rx_egress msn_hd_engine msn_hd_scheduler msn_hd_encoder
 HD_UNITS := msn_hd_syndrome_store msn_hd_engine_array msn_hd_window
 SD_UNITS := msn_sd_encoder msn_sd_engine msn_sd_decoder
 # Layout blocks. The conflict record is placed only, and anything larger does not fit in memory.
