@@ -27,12 +27,6 @@ foreach report $env(STA_MODEL_REPORTS) {
   dict set model_counts $name [list $cells $flops $macros]
 }
 
-# The reset net is a single unbuffered input until placement repairs its fanout,
-# so it is left out here and timed by the layout flow.
-if { [get_ports -quiet i_rst_n] ne "" } {
-  set_false_path -from [get_ports i_rst_n]
-}
-
 # A unit with no clock, or with no registers and no timing models, sits between registers of
 # its parent, so its ports take no budget here. The parent links its netlist and times those
 # paths end to end. The conflict record has a clock port for its assertions only.
