@@ -126,9 +126,10 @@ Unit testbenches
        restart crossings dropped in every cycle of the span, and unused flips
        that carry a nonzero element
    * - ``tb_msn_hd_scheduler``
-     - slot, sweep and pass order, truncation, pair existence, flywheel at
-       loss, mode change, output start at the fixed offset and the block's
-       line arrival time at 64 engines, against a model in the testbench
+     - slot, sweep and pass order, truncation, pair existence, neighbour
+       entries after a chain restart in the same mode, flywheel at loss, mode
+       change, output start at the fixed offset and the block's line arrival
+       time at 64 engines, against a model in the testbench
    * - ``tb_msn_rx_latency``
      - the ``LATENCY`` value from the line arrival of a block to its first
        client word

@@ -336,8 +336,12 @@ module msn_hd_sched_blocks
       pair_info[k].next = pair_id_next(entry);
       pair_info[k].next_valid = meta_r[row.slot].next_live;
     end
-    // Column flips of pair 1 are discarded, so only later pairs cross into their predecessor.
-    for (int k = 2; k < WINDOW_MAX; k++) pair_info[k].prev_valid = pair_info[k-1].exists;
+    // Column flips of pair 1 are discarded, so only later pairs cross into their predecessor. A
+    // pair with the all-zero predecessor has no predecessor entry, although the block before it
+    // may still pair with its own predecessor after a restart in the same mode.
+    for (int k = 2; k < WINDOW_MAX; k++) begin
+      pair_info[k].prev_valid = pair_info[k-1].exists && !pair_info[k].zero_column;
+    end
   end
 
   always_ff @(posedge i_clk) begin

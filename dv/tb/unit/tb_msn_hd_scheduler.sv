@@ -259,6 +259,7 @@ module tb_msn_hd_scheduler;
   int n_flywheel;
   int n_dropped;
   int n_cfg_wait;
+  int n_zero_after_pair;
 
   // CONFIGURATION AT A CYCLE
   function automatic int cfg_index_at(longint t);
@@ -497,7 +498,9 @@ module tb_msn_hd_scheduler;
             e.first = (i % groups) * ENGINES;
             e.final_column = k == 1;
             e.zero_column = fr[row].chain_start && !eff_linked[row];
-            e.prev_valid = k >= 2 && pair_exists(row - 1, epoch, period_n);
+            e.prev_valid = k >= 2 && !e.zero_column && pair_exists(row - 1, epoch, period_n);
+            if (k >= 2 && e.zero_column && pair_exists(row - 1, epoch, period_n))
+              n_zero_after_pair++;
             e.m_sel = mode.m_sel;
             e.t_sel = mode.t_sel;
             exp_issue[p+longint'(i)] = e;
@@ -730,6 +733,30 @@ module tb_msn_hd_scheduler;
         plan_frames(30, M_256, T_2);
         cfg_q.push_back(make_cfg(0, 8, 1, 1, 1, 1, 1));
       end
+      9: begin
+        // The receiver locks inside a chain and the far end restarts it in the same mode six
+        // frames later, so the restart block follows a pair of the old chain in the window.
+        scen_name   = "m256_w7_restart";
+        gap_percent = 0;
+        plan_frames(24, M_256, T_2);
+        fr[0].chain_start = 0;
+        fr[6].linked = 0;
+        fr[6].chain_start = 1;
+        fr[6].hdr_err = 0;
+        cfg_q.push_back(make_cfg(0, 7, 2, 2, 3, 3, 4));
+      end
+      10: begin
+        // Same-mode restarts after five and then seven frames of a chain
+        scen_name   = "m320_w7_restart";
+        gap_percent = 10;
+        plan_frames(24, M_320, T_3);
+        for (int n = 5; n < 13; n += 7) begin
+          fr[n].linked = 0;
+          fr[n].chain_start = 1;
+          fr[n].hdr_err = 0;
+        end
+        cfg_q.push_back(make_cfg(0, 7, 2, 2, 3, 3, 4));
+      end
       default: begin
         // RX soft reset in the middle of a run
         scen_name   = "m512_w7_srst";
@@ -883,6 +910,8 @@ module tb_msn_hd_scheduler;
     end
 
     // issue
+    if (issue_valid && issue_zero_column && issue_prev_valid)
+      $fatal(1, "%0d: pair with a zero predecessor names predecessor entry %0d", t, issue_prev);
     if (exp_issue.exists(t)) begin
       issue_exp_t e;
       bit         next_valid;
@@ -1126,7 +1155,7 @@ module tb_msn_hd_scheduler;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
-    for (int sc = 0; sc < 9; sc++) begin
+    for (int sc = 0; sc < 11; sc++) begin
       int lof_before;
       @(negedge clk);
       scen_start  = cyc + 2;
@@ -1159,8 +1188,10 @@ module tb_msn_hd_scheduler;
              n_discards, n_flywheel, n_dropped);
     $display("cycles with RX_CFG_WAIT %0d, blocks marked for the next header error %0d",
              n_cfg_wait, n_mark_next);
+    $display("slots of a chain-start pair after a pair of the old chain %0d", n_zero_after_pair);
     if (n_trunc == 0 || n_idle_expected == 0 || n_discards == 0 || n_flywheel == 0 ||
-        n_dropped == 0 || n_uncorr == 0 || n_cfg_wait == 0 || n_mark_next == 0)
+        n_dropped == 0 || n_uncorr == 0 || n_cfg_wait == 0 || n_mark_next == 0 ||
+        n_zero_after_pair == 0)
       $fatal(1, "a case of the plan was not reached");
     $display("TEST PASSED");
     $finish;
