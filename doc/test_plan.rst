@@ -601,10 +601,13 @@ and ``CNT_TX_FRAMES`` must be at least the number of frame heads seen on the
 transmit line, because frames that the builder has started may not have
 reached the line yet. After a loss the model counts ``CNT_LOF_FRAMES`` from
 the decoder flywheel: a tick every ``max(112, f(L) - f(L-1))`` cycles from the
-tick of block L - 1, of which the first takes block L and every later one up
-to the cycle of the first frame start of the next lock counts. Ticks are
-counted in the cycles of the line words holding the first samples of the
-frames, which the decoder's frame starts follow by a fixed delay.
+tick of the second last block before the loss, of which the first takes the
+last block and every later one up to the cycle of the first frame start of the
+next lock counts. f(L) is the start of the loss frame itself when its alignment
+word ends in the line word after its first sample, as given under SD decoder,
+Special cases in the interface specification. Ticks are counted in the cycles
+of the line words holding the first samples of the frames, which the decoder's
+frame starts follow by a fixed delay.
 
 Every test also runs on a second seed as ``<name>_s2``, most of them with
 another line offset and a rotation of 180 degrees (the known issues list the

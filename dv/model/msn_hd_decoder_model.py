@@ -13,6 +13,8 @@ L_D = 16
 D_P = 20
 D_H = 13
 OUTPUT_OFFSET = 44
+LOF_END_DELAY = 11  # g(b) to the last cycle that prepares a counted flywheel period
+LOF_PREPARE = 3  # a period is prepared, and counted, this many cycles ahead of P(n)
 GF_M = 10
 GF_ORDER = (1 << GF_M) - 1
 GF_POLY = 0x409
@@ -255,6 +257,11 @@ def slot_order(window: int, passes: int, m: int, engines: int) -> list:
     return sweep * passes
 
 
+def entry_rows(m: int) -> int:
+    """R, the rows of a block received before its first beat goes to the decoder."""
+    return {256: 8, 320: 5}.get(m, 4)
+
+
 def output_delay(window: int, m: int) -> int:
     return -(-window * (mm.HDR_W + m * m) // mm.HD_LINE_W)
 
@@ -273,6 +280,7 @@ class Block:
     output_cycle: int | None = None
     discarded: bool = False
     drops: int = 0  # decodes of its own pair dropped by the conflict rule
+    rows_cycle: int | None = None  # g(n), cycle of the word that completes row R - 1
 
     def __post_init__(self) -> None:
         if self.flips is None:
@@ -598,9 +606,10 @@ def build_windows(rx: mm.RxResult, bits: np.ndarray, word_cycles: np.ndarray,
         received = mm.frame_block(derotated[f.rotation][f.position:f.position + md.frame_bits],
                                   f.fields.mode).copy()
         run_index = int(np.searchsorted(syncs, f.position, side="right")) - 1
+        rows_end = f.position + mm.HDR_W + entry_rows(md.m) * md.m - 1
         runs[run_index].append(Block(f, cycle_of(f.position), cycle_of(f.position + f.frame_bits),
                                      cycle_of(f.position + f.frame_bits + mm.HDR_W - 1),
-                                     received, "none"))
+                                     received, "none", rows_cycle=cycle_of(rows_end)))
 
     windows = []
     hold_until = None
@@ -725,10 +734,14 @@ class DecoderRun:
         return max(cycles, default=0)
 
 
-def lof_frames(windows: list, until: int | None) -> int | None:
-    """CNT_LOF_FRAMES: flywheel period starts after each loss, before cycle until or before the
-    first block of the next window arrives. None when a loss is still counting and until is
-    unknown."""
+def lof_frames(windows: list, until: int | None, reset: int | None = None) -> int | None:
+    """CNT_LOF_FRAMES: flywheel periods after each loss, each counted in cycle P(n) - 3.
+
+    The block b that opens the next window ends the count, and a period prepared in or before
+    cycle g(b) + 11 still counts. Without a next window an RX soft reset whose first cycle is
+    reset ends the count in the same way, and otherwise the periods that start before cycle until
+    count. None when a loss is still counting and neither is known.
+    """
     count = 0
     for w, win in enumerate(windows):
         if win.end != "loss" or not win.periods or win.blocks[-1].next_cycle is None:
@@ -736,12 +749,19 @@ def lof_frames(windows: list, until: int | None) -> int | None:
         last = win.blocks[-1]
         step = last.next_cycle - last.cycle
         first = win.periods[len(win.blocks) - 1]
-        later = [nxt.blocks[0].cycle for nxt in windows[w + 1:] if nxt.blocks]
-        end = later[0] if later else until
-        if end is None:
+        later = [nxt.blocks[0] for nxt in windows[w + 1:] if nxt.blocks]
+
+        # last cycle in which a period start still counts
+        if later:
+            end = later[0].rows_cycle + LOF_END_DELAY + LOF_PREPARE
+        elif reset is not None:
+            end = reset + LOF_PREPARE
+        elif until is not None:
+            end = until - 1
+        else:
             return None
         if end > first:
-            count += (end - first - 1) // step
+            count += (end - first) // step
     return count
 
 

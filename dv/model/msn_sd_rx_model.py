@@ -228,7 +228,7 @@ class SdReceiver:
             first = False
             if bad == mm.LOSS_BAD_WORDS:
                 res.counters["lof"] += 1
-                res.events.append(("loss", position, run))
+                res.events.append(("loss", position, run, self._loss_start(cycles, position)))
                 return position
             if position + mm.HDR_W > total:
                 break
@@ -292,6 +292,16 @@ class SdReceiver:
         return None
 
     @staticmethod
+    def _loss_start(cycles: np.ndarray, position: int) -> int | None:
+        """Cycle of the word holding the first sample of the loss frame when its alignment word
+        ends in the next word, because the decoder then takes that frame start into the flywheel
+        step. None when the word ends in the word of the first sample."""
+        first_word = position // WORD_SAMPLES
+        if (position + mm.ALIGN_W - 1) // WORD_SAMPLES == first_word:
+            return None
+        return int(cycles[first_word])
+
+    @staticmethod
     def _decode(fr: SdFrame, samples: np.ndarray, position: int, rot: int) -> None:
         block = samples[position + mm.HDR_W:position + FRAME_SAMPLES]
         if rot == 180:
@@ -325,6 +335,14 @@ def run_ticks(frames: list[SdFrame], last_tick: int | None = None) -> list[int]:
     return dm.tick_times([f.cycle for f in frames], [f.overrun for f in frames], last_tick)
 
 
+def flywheel_step(frames: list[SdFrame], loss_start: int | None = None) -> int:
+    """max(112, f(L) - f(L-1)). f(L) is the start of the loss frame itself when its alignment word
+    ends in the word after its first sample (loss_start), and of the frame before it otherwise."""
+    if loss_start is not None:
+        return max(TICK_SPACING, loss_start - frames[-1].cycle)
+    return max(TICK_SPACING, frames[-1].cycle - frames[-2].cycle)
+
+
 def lof_frames(res: SdRxResult) -> int | None:
     """CNT_LOF_FRAMES: flywheel ticks after a loss that find no complete block, up to and
     including a tick in the cycle of the first frame start of the next sync run. The first
@@ -343,7 +361,7 @@ def lof_frames(res: SdRxResult) -> int | None:
         if len(frames) < 2 or not after:
             return None
         ticks = run_ticks(frames, last_tick)
-        step = max(TICK_SPACING, frames[-1].cycle - frames[-2].cycle)
+        step = flywheel_step(frames, event[3])
         last_tick = ticks[-1] + step  # takes the last block
         while last_tick + step <= after[0].cycle:
             last_tick += step

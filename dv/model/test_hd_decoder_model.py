@@ -836,6 +836,49 @@ def split_mode_change(gap, rate=3e-3, seed=5):
     return result, header_word + 9, header_word + 10 + gap
 
 
+
+def relock_line(m):
+    """A loss at frame 18 with a relock in the quiet frames after it."""
+    mode = mm.mode_value(m, 2)
+    frames, _ = transmit(mode, [0, 0] + [30] * 12 + [0] * 22)
+    bits, starts = line_bits(frames)
+    for n in range(14, 19):
+        bits[starts[n]:starts[n] + mm.ALIGN_W] = mm.ALIGN_BITS ^ 1
+    return bits
+
+
+@pytest.mark.parametrize("m,rows", [(256, 8), (320, 5), (448, 4)])
+def test_lof_frames_end_at_the_first_beat_of_the_new_window(m, rows):
+    bits = relock_line(m)
+    base = receive(bits)
+    first, second = base.windows
+    block = second.blocks[0]  # the first block after the relock that opens a window
+    step = first.blocks[-1].next_cycle - first.blocks[-1].cycle
+    last_start = first.periods[len(first.blocks) - 1]
+    flywheel = [last_start + k * step for k in range(1, 200)]
+
+    # g(b), the word that completes row R - 1, with words taken from cycle 10
+    rows_word = (block.frame.position + mm.HDR_W + rows * m - 1) // mm.HD_LINE_W
+    assert block.rows_cycle == rows_word + 10
+
+    # A gap ahead of the relock frame moves g(b) so that the first flywheel period beyond it is
+    # prepared in cycle g(b) + 11, where it still counts, or g(b) + 12, where it does not.
+    counted = next(k for k, start in enumerate(flywheel) if start - 3 > block.rows_cycle + 11)
+    idle = flywheel[counted] - 3 - (block.rows_cycle + 11)
+    gap_word = block.frame.position // mm.HD_LINE_W
+    for extra, after_entry, expected in ((idle, 11, counted + 1), (idle - 1, 12, counted)):
+        result = receive(bits, gaps={gap_word: extra})
+        entry = result.windows[1].blocks[0].rows_cycle
+        assert entry == block.rows_cycle + extra
+        assert flywheel[counted] - 3 == entry + after_entry
+        assert result.counters["lof_frames"] == expected, after_entry
+
+    # an RX soft reset ends the count with the period prepared in its first cycle
+    reset = flywheel[counted] - 3
+    assert dm.lof_frames(base.windows[:1], None, reset=reset) == counted + 1
+    assert dm.lof_frames(base.windows[:1], None, reset=reset - 1) == counted
+
+
 def test_the_last_old_period_runs_until_the_header_decision():
     gap = 70
     result, first_cycle, header_cycle = split_mode_change(gap)

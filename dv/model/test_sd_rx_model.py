@@ -155,7 +155,7 @@ def test_slip_loses_frame_after_five_bad_words_and_relocks():
 
 def test_flywheel_counts_ticks_without_a_block_up_to_the_next_frame_start():
     run0 = [rm.SdFrame(0, 0, c, None, None, 0, 0) for c in (100, 226, 353)]
-    res = rm.SdRxResult(frames=list(run0), events=[("loss", 0, 0)])
+    res = rm.SdRxResult(frames=list(run0), events=[("loss", 0, 0, None)])
     assert rm.lof_frames(res) is None  # no relock before the end
     # ticks at 377 (frame 353), then 504 (takes the last block), 631, 758, 885, and a tick in
     # the cycle of the frame start counts
@@ -167,13 +167,51 @@ def test_flywheel_counts_ticks_without_a_block_up_to_the_next_frame_start():
     fast = [rm.SdFrame(0, 0, c, None, None, 0, 0) for c in (0, 103, 206, 309)]
     assert rm.run_ticks(fast) == [127, 239, 351]
     res = rm.SdRxResult(frames=fast + [rm.SdFrame(0, 0, 800, None, None, 0, 1)],
-                        events=[("loss", 0, 0)])
+                        events=[("loss", 0, 0, None)])
     assert rm.lof_frames(res) == 3  # 463 takes the last block, 575, 687 and 799 count
     # passed blocks only keep the next tick 80 cycles away
     for f in fast[1:]:
         f.overrun = True
     assert rm.run_ticks(fast) == [127, 239, 333]
     assert rm.lof_frames(res) == 3  # 445, then 557, 669 and 781
+
+
+
+def test_flywheel_step_takes_the_loss_frame_when_its_alignment_word_straddles():
+    # frame starts 126 and 127 cycles apart, and the loss frame 128 after the last one
+    run0 = [rm.SdFrame(0, 0, c, None, None, 0, 0) for c in (100, 226, 353)]
+    assert rm.run_ticks(run0) == [250, 377]
+    assert rm.flywheel_step(run0) == 127
+    assert rm.flywheel_step(run0, 481) == 128
+
+    # ticks 504, 631, 758 with the word inside one line word, 505, 633, 761 with it straddling
+    for loss_start, relock, expected in ((None, 631, 1), (None, 632, 1), (481, 632, 0),
+                                         (481, 633, 1), (481, 760, 1), (481, 761, 2)):
+        res = rm.SdRxResult(frames=run0 + [rm.SdFrame(0, 0, relock, None, None, 0, 1)],
+                            events=[("loss", 0, 0, loss_start)])
+        assert rm.lof_frames(res) == expected, (loss_start, relock)
+
+    # the loss frame start is kept only when the word ends in the next line word
+    cycles = np.arange(10, dtype=np.int64) * 2 + 7
+    inside = 3 * rm.WORD_SAMPLES - mm.ALIGN_W
+    assert rm.SdReceiver._loss_start(cycles, inside) is None
+    assert rm.SdReceiver._loss_start(cycles, inside + 1) == int(cycles[2])
+
+
+def test_loss_frame_straddling_two_line_words_gives_its_start():
+    frames = sent_frames(16, seed=9)
+    offset = 600 - 8 * rm.FRAME_SAMPLES % rm.WORD_SAMPLES  # frame 8 starts at sample 600 of a word
+    words, cycles = line(frames, 10, offset=offset)
+    samples = rm.line_samples(words)
+    for n in range(4, 9):
+        start = offset + n * rm.FRAME_SAMPLES
+        samples[start:start + mm.ALIGN_W] ^= rm.SIGN
+    res = rm.SdReceiver().run(samples, cycles)
+    loss = next(e for e in res.events if e[0] == "loss")
+    assert loss[1] == offset + 8 * rm.FRAME_SAMPLES
+    assert loss[3] == int(cycles[loss[1] // rm.WORD_SAMPLES])
+    run0 = [f for f in res.frames if f.run == 0]
+    assert rm.flywheel_step(run0, loss[3]) == max(112, loss[3] - run0[-1].cycle)
 
 
 def test_tolerance_applied_at_a_boundary_judges_the_next_frame_on():
