@@ -15,6 +15,12 @@ corner (RVT, SS) against a 2,220 ps clock (450 MHz). Clocks are ideal, and
 inputs and outputs each take 30% of the period. Nothing is placed and the
 ASAP7 libraries have no wire load model, so only pin loads count.
 
+The block reset is timed like any other input. Each unit takes ``i_rst_n``
+from a register of its own in the top, which the 30% input budget stands for.
+``make synth`` fails a unit whose worst or register-to-register slack is
+negative or missing in its final report, which for a repaired unit is the one
+after repair, and black boxes are checked in the same way.
+
 The input budget is applied as one path delay limit from all data inputs
 instead of an input delay on each port, because OpenSTA does not finish a
 unit with tens of thousands of input delays. Each input path still gets the
@@ -32,25 +38,27 @@ boxes. The default list takes over an hour, half of it in the encoder.
 HD units
 ~~~~~~~~
 
-Every unit of the default list meets 450 MHz before placement.
-``make synth UNITS=msn_fec_hd`` synthesizes each unit of the HD top before the
-top itself, and the rows that name it come from that run.
+Every unit below meets 450 MHz before placement with the block reset timed.
+The rows come from one run of the default list, with the receive latency
+unit and the PRBS checker run after it.
 
-=====================  =======  ======  ======  ================  =======================================================  ======  =========================  ==================================
+=====================  =======  ======  ======  ================  =======================================================  ======  =========================  ======================================================
 Unit                   Cells    Flops   Macros  Worst slack (ps)  Worst path                                               Levels  Register to register (ps)  Make target
-=====================  =======  ======  ======  ================  =======================================================  ======  =========================  ==================================
-``msn_regs``           3,470    198     0       486               ``i_paddr`` to ``o_prdata``                              10      1,667                      ``make synth UNITS=msn_fec_hd``
-``msn_perf_mon``       10,245   2,321   0       1,455             ``o_snapshot`` register to port                          0       1,514                      ``make synth UNITS=msn_fec_hd``
-``msn_tx_ingress``     104,523  11,312  64      377               ``wr_ptr_r`` to bank read enable                         11      377                        ``make synth UNITS=msn_fec_hd``
-``msn_frame_builder``  192,144  23,931  0       676               ``i_srst`` to ``o_frame_start``                          5       1,119                      ``make synth UNITS=msn_fec_hd``
-``msn_hd_encoder``     815,789  63,151  0       848               ``i_srst`` to ``o_beat_ready``                           2       1,445                      ``make synth UNITS=msn_fec_hd``
-``msn_tx_gearbox``     93,175   14,567  0       824               ``i_srst`` to ``o_beat_ready``                           2       1,685                      ``make synth UNITS=msn_fec_hd``
-``msn_rx_aligner``     123,592  10,894  0       959               ``i_len_update`` to ``u_ctrl/target_r``                  13      1,383                      ``make synth UNITS=msn_fec_hd``
-``msn_rx_deframer``    130,118  15,159  0       854               ``u_hdr_decoder/s3_sigma3_r`` to ``u_hdr_decoder/o_ok``  25      854                        ``make synth UNITS=msn_fec_hd``
-``msn_rx_egress``      143,526  12,227  34      633               ``u_fifo/read_ptr_r`` to ``u_fifo/read_ptr_r``           9       633                        ``make synth UNITS=msn_rx_egress``
+=====================  =======  ======  ======  ================  =======================================================  ======  =========================  ======================================================
+``msn_regs``           3,470    198     0       486               ``i_paddr`` to ``o_prdata``                              10      1,667                      ``make synth``
+``msn_perf_mon``       10,245   2,321   0       1,313             ``i_rst_n`` to ``low_r``                                 5       1,514                      ``make synth``
+``msn_tx_ingress``     104,523  11,312  64      377               ``wr_ptr_r`` to bank read enable                         11      377                        ``make synth``
+``msn_frame_builder``  192,144  23,931  0       676               ``i_srst`` to ``o_frame_start``                          5       1,119                      ``make synth``
+``msn_hd_encoder``     815,789  63,151  0       848               ``i_srst`` to ``o_beat_ready``                           2       1,445                      ``make synth``
+``msn_tx_gearbox``     93,175   14,567  0       824               ``i_srst`` to ``o_beat_ready``                           2       1,685                      ``make synth``
+``msn_rx_aligner``     123,592  10,894  0       959               ``i_len_update`` to ``u_ctrl/target_r``                  13      1,383                      ``make synth``
+``msn_rx_deframer``    130,118  15,159  0       854               ``u_hdr_decoder/s3_sigma3_r`` to ``u_hdr_decoder/o_ok``  25      854                        ``make synth``
+``msn_rx_egress``      143,526  12,227  34      633               ``u_fifo/read_ptr_r`` to ``u_fifo/read_ptr_r``           9       633                        ``make synth``
 ``msn_hd_engine``      25,591   1,118   0       560               ``i_synd`` to ``u_locator/sigma2_r``                     22      789                        ``make synth``
-``msn_hd_scheduler``   6,470    865     0       246               ``i_beat`` to ``o_cfg_take``                             16      850                        ``make synth``
-=====================  =======  ======  ======  ================  =======================================================  ======  =========================  ==================================
+``msn_hd_scheduler``   6,558    871     0       313               ``i_beat`` to ``o_ingest_clear``                         14      956                        ``make synth``
+``msn_rx_latency``     1,128    214     0       1,112             ``i_block_count`` to ``announced_r``                     10      1,556                      ``make synth UNITS="msn_rx_latency msn_prbs_checker"``
+``msn_prbs_checker``   11,839   2,490   0       1,407             ``i_rst_n`` to ``run_r``                                 4       1,407                      the same
+=====================  =======  ======  ======  ================  =======================================================  ======  =========================  ======================================================
 
 The encoder and the frame builder end in two-entry ready slices
 (``msn_beat_skid``), so no ready path runs from the gearbox back to the
@@ -71,6 +79,11 @@ group and the store shell are cut into slices before ABC maps them
 (``syn/synth_partition.tcl``, ``syn/synth_slices.tcl``). These runs take from
 minutes to about an hour each and up to 6 GB. The whole store takes 2 hours
 4 minutes with its group.
+
+The rows of this section and of the SD units come from runs in which the
+block reset was left out of timing, and these units have not been synthesized
+again since it is timed. Their logic has not changed since, so their other
+figures stand, but their reset paths are not timed (known issues).
 
 ==========================  ======================================================================  =========  =======  ======  ================  =====================================================================================================================  ===========================================================================
 Unit                        Black boxes                                                             Cells      Flops    Macros  Worst slack (ps)  Worst path                                                                                                             Make target
@@ -175,7 +188,9 @@ Top             Cells         Flops    Macros  Worst slack (ps)  Worst path     
 ``msn_fec_hd``  not finished                                                                                                                                                             ``make synth UNITS=msn_fec_hd``
 ==============  ============  =======  ======  ================  ================================================  ====================================================================  ==========================================
 
-The HD top has no timing figure. Its run needs the netlists and models of the
+The SD top row comes from a run before the top registered the block reset,
+with the reset left out of timing, and has not been run again. The HD top has
+no timing figure. Its run needs the netlists and models of the
 window, the scheduler and the decoder first, and it has not finished, so the
 paths between HD units are timed only against the 30% port budget of each
 unit (known issues, Synthesis, layout and netlists).

@@ -10,6 +10,11 @@ Synthesis, layout and netlists
 
 * The HD top is not timed, because ``make synth UNITS=msn_fec_hd`` has not
   finished, so paths between HD units are checked only against 30% budgets.
+* The block reset is not timed in the large units (syndrome store, engine
+  array, window, SD decoder, buffers, output unit, engine and encoder) or in
+  the SD top, because their runs take hours each and have not been repeated
+  since ``make synth`` times the reset. Their rows come from runs that left it
+  out.
 * The tops and the units above about 60,000 cells are not laid out, because
   a layout on the 24 GB build machine holds no more. The receive latency
   unit, the PRBS checker and the SD shared units are not in the layout list.
