@@ -123,13 +123,113 @@ module msn_fec_sd
   logic         [              31:0]                rx_oh_user;
   logic         [              15:0]                rx_oh_status;
 
+  // BLOCK RESET
+  logic                                             regs_rst_n_r;
+  logic                                             perf_mon_rst_n_r;
+  logic                                             tx_ingress_rst_n_r;
+  logic                                             frame_builder_rst_n_r;
+  logic                                             encoder_rst_n_r;
+  logic                                             tx_gearbox_rst_n_r;
+  logic                                             rx_aligner_rst_n_r;
+  logic                                             rx_deframer_rst_n_r;
+  logic                                             decoder_rst_n_r;
+  logic                                             rx_egress_rst_n_r;
+  logic                                             rx_latency_rst_n_r;
+  logic                                             prbs_checker_rst_n_r;
+  logic                                             glue_rst_n_r;
+  logic                                             port_enable;
+  logic                                             ingress_tready;
+  logic                                             gearbox_line_valid;
+  logic                                             egress_tvalid;
+  logic                                             apb_ready;
+  logic                                             apb_error;
+
+  // i_rst_n is registered once in front of every unit, so the port drives a few flops instead of
+  // the reset of every register. A copy is itself the reset and has none of its own. Each copy is
+  // kept, because synthesis merges identical flops.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    regs_rst_n_r <= i_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    perf_mon_rst_n_r <= i_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    tx_ingress_rst_n_r <= i_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    frame_builder_rst_n_r <= i_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    encoder_rst_n_r <= i_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    tx_gearbox_rst_n_r <= i_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    rx_aligner_rst_n_r <= i_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    rx_deframer_rst_n_r <= i_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    decoder_rst_n_r <= i_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    rx_egress_rst_n_r <= i_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    rx_latency_rst_n_r <= i_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    prbs_checker_rst_n_r <= i_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    glue_rst_n_r <= i_rst_n;
+  end
+
+  // PORT GATES
+  // The units still run in the first cycle of a reset, and after a one-cycle reset their registers
+  // are cleared only at the end of the first cycle after the release. The transfer ports are
+  // therefore held low from i_rst_n itself and from the glue copy.
+  assign port_enable     = i_rst_n && glue_rst_n_r;
+  assign o_tx_tready     = ingress_tready && port_enable;
+  assign o_tx_line_valid = gearbox_line_valid && port_enable;
+  assign o_rx_tvalid     = egress_tvalid && port_enable;
+  assign o_pready        = apb_ready && port_enable;
+  assign o_pslverr       = apb_error && port_enable;
+
   // REGISTERS AND COUNTERS
   msn_regs #(
       .BUILD_SD(1),
       .ENGINES (msn_sd_pkg::SD_ENGINES)
   ) u_regs (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (regs_rst_n_r),
       .i_psel         (i_psel),
       .i_penable      (i_penable),
       .i_pwrite       (i_pwrite),
@@ -137,8 +237,8 @@ module msn_fec_sd
       .i_pwdata       (i_pwdata),
       .i_pstrb        (i_pstrb),
       .o_prdata       (o_prdata),
-      .o_pready       (o_pready),
-      .o_pslverr      (o_pslverr),
+      .o_pready       (apb_ready),
+      .o_pslverr      (apb_error),
       .o_tx_srst      (tx_srst),
       .o_rx_srst      (rx_srst),
       .o_tx_active    (tx_active),
@@ -170,7 +270,7 @@ module msn_fec_sd
 
   msn_perf_mon u_perf_mon (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (perf_mon_rst_n_r),
       .i_cnt_add (cnt_add),
       .i_snapshot(snapshot),
       .o_snapshot(snapshot_values)
@@ -216,7 +316,7 @@ module msn_fec_sd
 
   // REMOTE ALARMS
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!glue_rst_n_r) begin
       remote_uncorrectable_r <= 1'b0;
     end else if (rx_block_uncorrectable) begin
       remote_uncorrectable_r <= 1'b1;
@@ -228,11 +328,11 @@ module msn_fec_sd
   // TRANSMIT PATH
   msn_tx_ingress u_tx_ingress (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (tx_ingress_rst_n_r),
       .i_srst      (tx_srst),
       .i_tx_tdata  (i_tx_tdata),
       .i_tx_tvalid (i_tx_tvalid),
-      .o_tx_tready (o_tx_tready),
+      .o_tx_tready (ingress_tready),
       .o_level     (ingress_level),
       .o_head_valid(ingress_head_valid),
       .o_head_data (ingress_head_data),
@@ -244,7 +344,7 @@ module msn_fec_sd
       .RESET_MODE(MODE_RESET_SD)
   ) u_frame_builder (
       .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
+      .i_rst_n               (frame_builder_rst_n_r),
       .i_srst                (tx_srst),
       .i_level               (ingress_level),
       .i_head_valid          (ingress_head_valid),
@@ -266,7 +366,7 @@ module msn_fec_sd
 
   msn_sd_encoder u_sd_encoder (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (encoder_rst_n_r),
       .i_srst       (tx_srst),
       .i_beat_valid (build_valid),
       .o_beat_ready (build_ready),
@@ -282,14 +382,14 @@ module msn_fec_sd
       .LINE_W(SD_LINE_SAMPLES)
   ) u_tx_gearbox (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (tx_gearbox_rst_n_r),
       .i_srst      (tx_srst),
       .i_beat_valid(coded_valid),
       .o_beat_ready(coded_ready),
       .i_beat_data (coded_data),
       .i_beat      (coded_beat),
       .o_line_data (o_tx_line_data),
-      .o_line_valid(o_tx_line_valid),
+      .o_line_valid(gearbox_line_valid),
       .i_line_ready(i_tx_line_ready),
       .o_underrun  (tx_underrun)
   );
@@ -299,7 +399,7 @@ module msn_fec_sd
       .BUILD_SD(1'b1)
   ) u_rx_aligner (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rx_aligner_rst_n_r),
       .i_srst       (rx_srst),
       .i_line_data  (i_rx_line_data),
       .i_line_valid (i_rx_line_valid),
@@ -322,7 +422,7 @@ module msn_fec_sd
       .BUILD_SD(1'b1)
   ) u_rx_deframer (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rx_deframer_rst_n_r),
       .i_srst         (rx_srst),
       .i_data         (align_data),
       .i_valid        (align_valid),
@@ -355,7 +455,7 @@ module msn_fec_sd
   logic decoder_sync;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || rx_srst) begin
+    if (!glue_rst_n_r || rx_srst) begin
       block_open_r   <= 1'b0;
       loss_pending_r <= 1'b0;
     end else begin
@@ -370,7 +470,7 @@ module msn_fec_sd
 
   msn_sd_decoder u_sd_decoder (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (decoder_rst_n_r),
       .i_srst         (rx_srst),
       .i_frame_start  (align_frame_start),
       .i_sync         (decoder_sync),
@@ -396,14 +496,14 @@ module msn_fec_sd
       .BUILD_SD(1'b1)
   ) u_rx_egress (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rx_egress_rst_n_r),
       .i_srst         (rx_srst),
       .i_beat_valid   (decoded_valid),
       .i_beat_data    (decoded_data),
       .i_beat         (decoded_beat),
       .i_beat_hdr_err (decoded_hdr_err),
       .o_rx_tdata     (o_rx_tdata),
-      .o_rx_tvalid    (o_rx_tvalid),
+      .o_rx_tvalid    (egress_tvalid),
       .o_rx_tuser     (o_rx_tuser),
       .o_payload_word (payload_word),
       .o_payload_valid(payload_valid),
@@ -421,7 +521,7 @@ module msn_fec_sd
       .LINE_W(SD_LINE_SAMPLES)
   ) u_rx_latency (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rx_latency_rst_n_r),
       .i_srst       (rx_srst),
       .i_valid      (align_valid),
       .i_frame_start(align_frame_start),
@@ -438,7 +538,7 @@ module msn_fec_sd
   // PRBS31 CHECK
   msn_prbs_checker u_prbs_checker (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (prbs_checker_rst_n_r),
       .i_srst     (rx_srst),
       .i_enable   (rx_active.prbs_check_en),
       .i_valid    (payload_valid),
@@ -452,13 +552,13 @@ module msn_fec_sd
   // ASSERTIONS
 `ifndef SYNTHESIS
   ap_tx_apply_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_apply |-> tx_pending);
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n_r) tx_apply |-> tx_pending);
   ap_rx_apply_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_apply |-> rx_pending);
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n_r) rx_apply |-> rx_pending);
 
   // the deframer passes no beat of the frame at which the loss is declared
   ap_no_block_after_loss :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || rx_srst)
+  assert property (@(posedge i_clk) disable iff (!glue_rst_n_r || rx_srst)
                    loss_pending_r && !block_open_r |-> !(block_valid && block_beat.first));
 `endif
 
