@@ -143,6 +143,7 @@ module msn_fec_sd
   logic                                             egress_tvalid;
   logic                                             apb_ready;
   logic                                             apb_error;
+  logic                                             irq_level;
 
   // i_rst_n is registered once in front of every unit, so the port drives a few flops instead of
   // the reset of every register. A copy is itself the reset and has none of its own. Each copy is
@@ -214,14 +215,15 @@ module msn_fec_sd
 
   // PORT GATES
   // The units still run in the first cycle of a reset, and after a one-cycle reset their registers
-  // are cleared only at the end of the first cycle after the release. The transfer ports are
-  // therefore held low from i_rst_n itself and from the glue copy.
+  // are cleared only at the end of the first cycle after the release. The transfer ports and the
+  // interrupt are therefore held low from i_rst_n itself and from the glue copy.
   assign port_enable     = i_rst_n && glue_rst_n_r;
   assign o_tx_tready     = ingress_tready && port_enable;
   assign o_tx_line_valid = gearbox_line_valid && port_enable;
   assign o_rx_tvalid     = egress_tvalid && port_enable;
   assign o_pready        = apb_ready && port_enable;
   assign o_pslverr       = apb_error && port_enable;
+  assign o_irq           = irq_level && port_enable;
 
   // REGISTERS AND COUNTERS
   msn_regs #(
@@ -263,7 +265,7 @@ module msn_fec_sd
       .i_rx_oh_status (rx_oh_status),
       .i_latency      (latency),
       .i_irq_set      (irq_set),
-      .o_irq          (o_irq),
+      .o_irq          (irq_level),
       .o_snapshot     (snapshot),
       .i_snapshot     (snapshot_values)
   );
