@@ -162,8 +162,19 @@ every word of a block that was uncorrectable.
 Resets
 ~~~~~~
 
-``i_rst_n`` resets the whole block, including the registers and counters.
-Besides it there are two soft resets in ``CTRL``:
+``i_rst_n`` resets the whole block, including the registers and counters. One
+cycle low resets the block. The block registers ``i_rst_n`` in front of each
+unit, so its logic is reset from the cycle after ``i_rst_n`` is first low
+through the cycle after it returns high. A receive line word in the first cycle
+after the release is ignored.
+
+``o_tx_tready``, ``o_tx_line_valid``, ``o_rx_tvalid``, ``o_pready``,
+``o_pslverr`` and ``o_irq`` are low while ``i_rst_n`` is low and in the first
+cycle after the release. A client word or an APB access can complete from the
+second cycle after the release, and an APB setup phase can lie in the first.
+The other outputs carry no meaning in these cycles.
+
+Besides ``i_rst_n`` there are two soft resets in ``CTRL``:
 
 .. list-table::
    :header-rows: 1
@@ -186,15 +197,16 @@ A soft reset takes effect in the cycle after the write and lasts while the bit
 is 1. ``o_tx_tready`` is low from the cycle after the write, and
 ``o_tx_line_valid`` from the second cycle after it, so one more line word can
 move in the cycle after the write. Underrun counting starts again with the
-first word after the release. After ``i_rst_n`` or ``CTRL.TX_SRST`` is released, the transmitter
-starts a new chain: the first frame has multiframe index 0 and the chain-start
-flag. ``o_tx_tready`` can be high in the first cycle after the release, and
-the word taken then is carried like any other. After ``CTRL.RX_SRST`` is
-released, the receiver hunts from the next valid line word. The HD engine
-array, syndrome store and window follow ``CTRL.RX_SRST`` one cycle late from
-registers of their own, which is not seen at the ports, because their outputs
-are masked in that cycle and the aligner sends no block in the first cycle
-after a release.
+first word after the release. After ``i_rst_n`` or ``CTRL.TX_SRST`` is
+released, the transmitter starts a new chain: the first frame has multiframe
+index 0 and the chain-start flag. ``o_tx_tready`` can be high in the first
+cycle after the release of ``CTRL.TX_SRST`` and in the second cycle after the
+release of ``i_rst_n``, and the word taken then is carried like any other.
+After ``CTRL.RX_SRST`` is released, the receiver hunts from the next valid line
+word. The HD engine array, syndrome store and window follow ``CTRL.RX_SRST``
+one cycle late from registers of their own, which is not seen at the ports,
+because their outputs are masked in that cycle and the aligner sends no block
+in the first cycle after a release.
 
 Frame
 -----
@@ -1415,12 +1427,13 @@ Registers
 ---------
 
 All registers are 32 bits wide at word addresses. APB transfers complete in
-the access phase with ``o_pready`` high, except while ``i_rst_n`` is low, when
-``o_pready`` is low. A transfer to an unmapped address, or to an address with
-``i_paddr[1:0]`` not zero, completes with ``o_pslverr`` high, reads 0 and
-writes nothing. A write to a RO register completes with ``o_pslverr`` low and
-changes nothing. ``i_pstrb`` masks the bytes of every write, including W1C, W1S
-and write-only registers. Reserved bits read 0.
+the access phase with ``o_pready`` high, except in the cycles of a block reset
+given under Resets, when ``o_pready`` is low. A transfer to an unmapped
+address, or to an address with ``i_paddr[1:0]`` not zero, completes with
+``o_pslverr`` high, reads 0 and writes nothing. A write to a RO register
+completes with ``o_pslverr`` low and changes nothing. ``i_pstrb`` masks the
+bytes of every write, including W1C, W1S and write-only registers. Reserved
+bits read 0.
 
 .. list-table::
    :header-rows: 1

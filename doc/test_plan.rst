@@ -165,8 +165,8 @@ tests are checked after the run by ``check_tx.py``.
    * - Test
      - What it checks
    * - ``regs_reset``
-     - register reset values through the top, ``o_pslverr``, an APB access in
-       the first cycle after ``i_rst_n``
+     - register reset values through the top, ``o_pslverr``, an APB read that
+       starts in the first cycle after ``i_rst_n``
    * - ``tx_modes``
      - frames in all 15 HD modes, bit for bit against the model
    * - ``tx_rate_<m>_<t>``
@@ -639,8 +639,9 @@ exceptions).
      - an RX soft reset with an APB access and a client word in the first
        cycle after it
    * - ``sd_rst_por``
-     - ``i_rst_n`` in mid-traffic, an APB access and a client word in the
-       first cycle after it, relock and every later word in order
+     - ``i_rst_n`` in mid-traffic, an APB setup phase in the first cycle after
+       it and the access phase and a client word in the second, relock and
+       every later word in order
    * - ``sd_tx_srst``
      - a TX soft reset in mid-traffic, an APB access and a client word in the
        first cycle after it, loss, relock and the words after it in order
