@@ -3,10 +3,10 @@ bind msn_fec_hd msn_tb_cover_points #(
     .E(ENGINES)
 ) u_cover_points (
     .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
+    .i_rst_n            (glue_rst_n_r),
     .i_tx_srst          (tx_srst),
     .i_tx_tvalid        (i_tx_tvalid),
-    .i_tx_tready        (o_tx_tready),
+    .i_tx_tready        (ingress_tready),
     .i_ingress_level    (ingress_level),
     .i_tx_frame_start   (tx_frame_start),
     .i_tx_line_mode     (tx_line_mode),

@@ -23,6 +23,7 @@ module msn_tb_rx_dump
   longint cycle;  // cycles since the last release of i_rst_n or CTRL.RX_SRST
   int     releases = 0;
   bit     held;
+  bit     reset_tail = 1'b1;
   int     line_fd = 0;
   int     client_fd = 0;
   int     end_fd = 0;
@@ -63,9 +64,12 @@ module msn_tb_rx_dump
 
   // RECORDING
   // A receive soft reset restarts the receiver like i_rst_n, so the model can only take the line
-  // from a release on. Every release is counted, and a dump that spans two fails the check.
+  // from a release on. Every release is counted, and a dump that spans two fails the check. The
+  // receiver stays in reset through the first cycle after an i_rst_n release, so recording starts
+  // in the second.
   always @(posedge i_clk) begin
-    if (!i_rst_n || i_rx_held) begin
+    reset_tail <= !i_rst_n;
+    if (!i_rst_n || reset_tail || i_rx_held) begin
       cycle <= 0;
       held  <= 1'b1;
     end else begin

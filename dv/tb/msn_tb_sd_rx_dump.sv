@@ -20,6 +20,7 @@ module msn_tb_sd_rx_dump
   longint cycle = 0;  // cycles since the last release of i_rst_n or CTRL.RX_SRST
   int     releases = 0;
   bit     held = 1'b1;
+  bit     reset_tail = 1'b1;
   bit     restarted = 1'b0;  // new files opened, nothing recorded until the hold is seen
   int     line_fd = 0;
   int     client_fd = 0;
@@ -58,9 +59,11 @@ module msn_tb_sd_rx_dump
 
   // RECORDING
   // The model takes the line from a release on, so every release is counted and a dump that
-  // spans two fails the check.
+  // spans two fails the check. The receiver stays in reset through the first cycle after an
+  // i_rst_n release, so recording starts in the second.
   always @(posedge i_clk) begin
-    if (!i_rst_n || i_rx_held) begin
+    reset_tail <= !i_rst_n;
+    if (!i_rst_n || reset_tail || i_rx_held) begin
       cycle     <= 0;
       held      <= 1'b1;
       restarted <= 1'b0;

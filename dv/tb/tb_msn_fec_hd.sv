@@ -19,6 +19,15 @@ module tb_msn_fec_hd
 
   always #1 i_clk = ~i_clk;
 
+  // The units take i_rst_n through flops of the top that hold no value before the first edge, so
+  // the assertions of the design are switched on after it.
+  initial begin
+    $assertoff(0, dut);
+    @(posedge i_clk);
+    @(negedge i_clk);
+    $asserton(0, dut);
+  end
+
   // DUT PORTS
   logic [ CLIENT_W-1:0] i_tx_tdata;
   logic                 i_tx_tvalid;
@@ -369,7 +378,8 @@ module tb_msn_fec_hd
   end
 
   // PORT ASSERTIONS
-  // Outputs are checked from the second cycle of a reset, because the reset is synchronous.
+  // The transfer ports and the interrupt are low while i_rst_n is low and in the first cycle
+  // after the release.
   logic reset_seen = 1'b0;
   logic tx_held_seen = 1'b0;
   logic rx_held_seen = 1'b0;
@@ -381,16 +391,18 @@ module tb_msn_fec_hd
   end
 
   a_reset_quiet :
-  assert property (@(posedge i_clk) disable iff (edge_count < 2)
-    !i_rst_n && reset_seen |-> !o_tx_tready && !o_tx_line_valid && !o_rx_tvalid && !o_pready)
+  assert property (@(posedge i_clk) !i_rst_n || reset_seen |->
+    !o_tx_tready && !o_tx_line_valid && !o_rx_tvalid && !o_pready && !o_pslverr && !o_irq)
   else
     $fatal(
         1,
-        "i_rst_n low: tready %0d line valid %0d rx valid %0d pready %0d",
+        "reset: tready %0d line valid %0d rx valid %0d pready %0d pslverr %0d irq %0d",
         o_tx_tready,
         o_tx_line_valid,
         o_rx_tvalid,
-        o_pready
+        o_pready,
+        o_pslverr,
+        o_irq
     );
 
   // tx_held is set by the edge that completes the CTRL write, so it is first sampled in the cycle

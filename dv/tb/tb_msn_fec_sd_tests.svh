@@ -1,6 +1,7 @@
 // TEST: SD_REGS_RESET
 // Reset values of the SD build, an HD mode rejected at the commit, the SD overhead carried in a
-// loopback, and an i_rst_n in mid-traffic with an access in the first cycle after it.
+// loopback, and an i_rst_n in mid-traffic with an APB read that starts in the first cycle after
+// it.
 task automatic check_reset_values();
   reg_expect(REG_ID, ID_SD);
   reg_expect(REG_CTRL, 32'h0);
@@ -491,8 +492,8 @@ endtask
 
 // TEST: SD_RST_POR
 // i_rst_n in mid-traffic on a noiseless loopback. The first cycle after the release carries the
-// setup phase of an APB read and a client word. The receiver relocks on the new transmit chain,
-// and every word taken after the release arrives in order.
+// setup phase of an APB read, and the second its access phase and a client word. The receiver
+// relocks on the new transmit chain, and every word taken after the release arrives in order.
 task automatic test_rst_por();
   localparam longint DELIVERED_WORDS = 200;
   loopback_start();
