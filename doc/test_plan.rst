@@ -640,8 +640,8 @@ exceptions).
        cycle after it
    * - ``sd_rst_por``
      - ``i_rst_n`` in mid-traffic, an APB setup phase in the first cycle after
-       it and the access phase and a client word in the second, relock and
-       every later word in order
+       it and the access phase and a client word in the second, relock, and
+       every word from the lock frame on in order
    * - ``sd_tx_srst``
      - a TX soft reset in mid-traffic, an APB access and a client word in the
        first cycle after it, loss, relock and the words after it in order
