@@ -91,6 +91,9 @@ Tests
   ``PRBS_CHK_EN``, because the specification ties it to a frame boundary.
 * ``sd_tx_srst`` does not check that the word of the first cycle after the
   reset arrives, because the looped-back receiver loses the first frames.
+* ``sd_rst_por`` does not check the words of the first frame after the
+  release of ``i_rst_n``, because that frame is the hunt frame of the
+  looped-back receiver and never reaches the client.
 * The crossing drop after a chain restart is reached at one timing only, in
   ``rx_mode_split_noisy``, because only a gap inside a header reaches it.
 * A neighbour-pair flag cleared in error is caught only by the output
