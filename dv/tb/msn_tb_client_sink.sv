@@ -49,6 +49,12 @@ module msn_tb_client_sink
     dump_fd = 0;
   endtask
 
+  // counts since the last i_rst_n, as the counters of the block
+  task automatic clear_counts();
+    received   = 0;
+    user_words = 0;
+  endtask
+
   task automatic load_expected(string path);
     int                   fd;
     int                   line;

@@ -17,6 +17,7 @@ module msn_tb_client_source
   longint word_limit = 0;  // 0 for no limit
   int rate_step = RATE_STEP;  // words per cycle is rate_step / rate_word
   int rate_word = RATE_WORD;
+  bit offer_in_reset = 1'b0;  // keep offering through i_rst_n, as a client with a reset of its own
 
   // STATE
   bit pending = 1'b0;
@@ -112,7 +113,7 @@ module msn_tb_client_source
     end
 
     // AXI4-Stream drops tvalid in reset, so the pending word is offered again afterwards
-    o_tvalid <= pending && i_rst_n;
+    o_tvalid <= pending && (i_rst_n || offer_in_reset);
     o_tdata  <= pending ? pending_word : '0;
   end
 

@@ -137,6 +137,21 @@ module tb_msn_fec_hd
       .i_pslverr(o_pslverr)
   );
 
+  msn_tb_reset_watch reset_watch (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_tx_tvalid    (i_tx_tvalid),
+      .i_tx_tready    (o_tx_tready),
+      .i_tx_index     (i_tx_tdata[31:0]),
+      .i_psel         (i_psel),
+      .i_penable      (i_penable),
+      .i_pready       (o_pready),
+      .i_pslverr      (o_pslverr),
+      .i_tx_line_valid(o_tx_line_valid),
+      .i_rx_line_valid(i_rx_line_valid),
+      .i_rx_tvalid    (o_rx_tvalid)
+  );
+
   msn_tb_rx_dump #(
       .ENGINES(ENGINES)
   ) rx_dump (
@@ -343,6 +358,10 @@ module tb_msn_fec_hd
       "rst_loopback":
       fork
         test_rst_loopback();
+      join
+      "rst_pulse":
+      fork
+        test_rst_pulse();
       join
       "prbs_e2e":
       fork

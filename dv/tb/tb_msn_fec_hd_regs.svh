@@ -694,6 +694,121 @@ task automatic test_rst_loopback();
   finish_tx();
 endtask
 
+// TEST: RST_PULSE
+// i_rst_n is low in exactly one cycle k in mid-traffic on a locked loopback, with the client
+// always valid and the line always ready. The APB write of TX_OH_USER has its setup phase in cycle
+// k, so its access phase and a client word are both attempted in cycle k + 1, the first cycle after
+// the release. Each must complete in cycle k + 1 or k + 2, and the ports that carry transfers are
+// low in cycles k and k + 1. The new chain starts in the reset mode. The receive dump restarts at
+// the release, so the decoder model checks the relock and every later word, mark and counter.
+localparam logic [31:0] PULSE_USER = 32'hA5C3_0F96;
+
+// Called right after an edge, with no APB transfer in flight. The models are switched to the new
+// segment at the falling edge of cycle k, once they have recorded cycle k - 1.
+task automatic reset_pulse(output longint first_index);
+  logic error;
+  int   client_cycle;
+  int   apb_cycle;
+  client.offer_in_reset = 1'b1;
+  reset_watch.arm();
+  reset_watch.strict = 1'b1;
+  i_rst_n <= 1'b0;
+  fork
+    apb.write(REG_TX_OH_USER, PULSE_USER, 4'hF, error);
+    begin
+      @(negedge i_clk);
+      if (tx_samples.size() != 0)
+        $fatal(1, "%0d transmit status samples were left unchecked at a reset", tx_samples.size());
+      rx_dump.restart("after_rst");
+      counter_base.delete();
+      ctrl_value = '0;
+      tx_cfg_shadow = TX_CFG_RESET;
+      start_segment("reset", TX_CFG_RESET, 32'h0);
+      client.clear_counts();
+      line.underruns = 0;
+      tx_frames_base = 0;
+      @(posedge i_clk);
+      i_rst_n <= 1'b1;
+    end
+  join
+  tx_user_shadow = PULSE_USER;
+  while (reset_watch.armed) @(posedge i_clk);
+  reset_watch.strict    = 1'b0;
+  client.offer_in_reset = 1'b0;
+
+  // transfers attempted in the first cycle after the release
+  if (reset_watch.rst_n[0] || !reset_watch.rst_n[1])
+    $fatal(1, "i_rst_n was not low for exactly one cycle");
+  if (!reset_watch.tvalid[1] || !reset_watch.psel[1] || !reset_watch.penable[1])
+    $fatal(
+        1,
+        "first cycle after i_rst_n: tvalid %0d, APB access phase %0d",
+        reset_watch.tvalid[1],
+        reset_watch.psel[1] && reset_watch.penable[1]
+    );
+  // The model takes the line from the release on, and the design ignores a word in that cycle.
+  if (reset_watch.rx_line_valid[1])
+    $fatal(1, "the loopback delivered a receive line word in the first cycle after i_rst_n");
+  client_cycle = reset_watch.client_done();
+  apb_cycle    = reset_watch.apb_done();
+  first_index  = longint'(reset_watch.tindex[1]);
+  if (client_cycle == 0)
+    $fatal(1, "client word %0d offered after i_rst_n was not taken by cycle k + 2", first_index);
+  if (apb_cycle == 0 || error)
+    $fatal(1, "APB write after i_rst_n: completed in cycle k + %0d, pslverr %0d", apb_cycle, error);
+  $display("rst_pulse %s: client word %0d taken in cycle k + %0d, APB write completed in k + %0d",
+           mode_name(test_mode), first_index, client_cycle, apb_cycle);
+  result("pulse_client_cycle", $sformatf("%0d", client_cycle));
+  result("pulse_apb_cycle", $sformatf("%0d", apb_cycle));
+endtask
+
+task automatic test_rst_pulse();
+  localparam int FRAMES_AFTER = 12;
+  longint first_index;
+  longint received_before;
+  longint skipped;
+  int     window;
+  int     target;
+
+  window = int'(RX_CFG_RESET[3:0]);
+  rx_loopback_start(0, 0, 0.0);
+  client.mode     = SOURCE_SATURATE;
+  sink.allow_loss = 1'b1;
+  wait_segment_frames(monitor.segment_frames + window + 3);
+  while (sink.received == 0) @(posedge i_clk);
+  wait_cycles($urandom_range(int'(frame_cycles(test_mode)), 1));
+
+  received_before = sink.received;
+  reset_pulse(first_index);
+  reg_expect(REG_TX_OH_USER, PULSE_USER);
+  reg_expect(REG_TX_ACTIVE, TX_CFG_RESET);
+
+  // relock on the new chain
+  test_mode = MODE_RESET;
+  wait_rx_sync(test_mode, frames_to_cycles(6.0, test_mode) + 2000);
+  while (sink.received == received_before) @(posedge i_clk);
+  skipped = sink.skipped;
+  target  = monitor.segment_frames + FRAMES_AFTER;
+  while (monitor.segment_frames < target) begin
+    rx_latency_read();
+    wait_cycles(int'(LATENCY_READ_SPACING * frame_cycles(test_mode)));
+  end
+  rx_wait_delivered();
+  rx_latency_read();
+  if (sink.skipped != skipped)
+    $fatal(1, "%0d words lost after the relock", sink.skipped - skipped);
+
+  snapshot();
+  expect_counter(CNT_RX_WORDS, longint'(sink.received - received_before));
+  expect_counter(CNT_LOF, 0);
+  $display("rst_pulse %s: %0d words received after i_rst_n, the first taken after it %s",
+           mode_name(test_mode), sink.received - received_before,
+           sink.arrival_edge(first_index) < 0 ? "not among them" : "among them");
+  result("rx_words_after_reset", $sformatf("%0d", sink.received - received_before));
+  result("first_word_received", $sformatf("%0d", sink.arrival_edge(first_index) >= 0));
+  finish_tx();
+endtask
+
 // TEST: TX_COMMIT_EDGE
 // A transmit commit written one cycle before the transmit boundary of a frame, in its cycle and
 // one cycle after it. The boundary is the cycle before the one in which CNT_TX_FRAMES counts the

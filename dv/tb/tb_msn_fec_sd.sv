@@ -127,6 +127,21 @@ module tb_msn_fec_sd
       .i_pslverr(o_pslverr)
   );
 
+  msn_tb_reset_watch reset_watch (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_tx_tvalid    (i_tx_tvalid),
+      .i_tx_tready    (o_tx_tready),
+      .i_tx_index     (i_tx_tdata[31:0]),
+      .i_psel         (i_psel),
+      .i_penable      (i_penable),
+      .i_pready       (o_pready),
+      .i_pslverr      (o_pslverr),
+      .i_tx_line_valid(o_tx_line_valid),
+      .i_rx_line_valid(i_rx_line_valid),
+      .i_rx_tvalid    (o_rx_tvalid)
+  );
+
   msn_tb_sd_rx_dump rx_dump (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -232,6 +247,7 @@ module tb_msn_fec_sd
       "sd_loss": test_loss();
       "sd_srst": test_srst();
       "sd_rst_por": test_rst_por();
+      "sd_rst_pulse": test_rst_pulse();
       "sd_tx_srst": test_tx_srst();
       "sd_burst_srst": test_burst_srst();
       "sd_prbs": test_prbs();

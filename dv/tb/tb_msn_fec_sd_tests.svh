@@ -528,6 +528,93 @@ task automatic test_rst_por();
   result("first_cycle_tready", $sformatf("%0d", first_ready));
 endtask
 
+// TEST: SD_RST_PULSE
+// i_rst_n is low in exactly one cycle k in mid-traffic on the paced loopback, with the client
+// always valid. The APB write of TX_OH_USER has its setup phase in cycle k, so its access phase
+// and a client word are both attempted in cycle k + 1, the first cycle after the release. Each
+// must complete in cycle k + 1 or k + 2, and the ports that carry transfers are low in cycles k
+// and k + 1. The receive dump restarts at the release, so the model checks the relock and every
+// later word, mark and counter.
+localparam logic [31:0] PULSE_USER = 32'hA5C3_0F96;
+
+task automatic test_rst_pulse();
+  localparam int WAIT_FRAMES = 10;
+  logic   error;
+  int     client_cycle;
+  int     apb_cycle;
+  longint index;
+
+  loopback_start();
+  client.mode     = SOURCE_SATURATE;
+  sink.allow_loss = 1'b1;
+  run_frames(real'(WAIT_FRAMES));
+  while (!o_rx_tvalid) @(posedge i_clk);
+  wait_cycles($urandom_range(int'(frame_cycles()), 1));
+
+  // The counts of the models restart at the falling edge of cycle k, once they have recorded
+  // cycle k - 1.
+  client.offer_in_reset = 1'b1;
+  reset_watch.arm();
+  reset_watch.strict = 1'b1;
+  i_rst_n <= 1'b0;
+  fork
+    apb.write(REG_TX_OH_USER, PULSE_USER, 4'hF, error);
+    begin
+      @(negedge i_clk);
+      rx_dump.restart("after_rst");
+      counter_base.delete();
+      ctrl_value = '0;
+      client.clear_counts();
+      sink.clear_counts();
+      line.underruns = 0;
+      latency_reads  = 0;
+      @(posedge i_clk);
+      i_rst_n <= 1'b1;
+    end
+  join
+  while (reset_watch.armed) @(posedge i_clk);
+  reset_watch.strict    = 1'b0;
+  client.offer_in_reset = 1'b0;
+
+  // transfers attempted in the first cycle after the release
+  if (reset_watch.rst_n[0] || !reset_watch.rst_n[1])
+    $fatal(1, "i_rst_n was not low for exactly one cycle");
+  if (!reset_watch.tvalid[1] || !reset_watch.psel[1] || !reset_watch.penable[1])
+    $fatal(
+        1,
+        "first cycle after i_rst_n: tvalid %0d, APB access phase %0d",
+        reset_watch.tvalid[1],
+        reset_watch.psel[1] && reset_watch.penable[1]
+    );
+  // The model takes the line from the release on, and the design ignores a word in that cycle.
+  if (reset_watch.rx_line_valid[1])
+    $fatal(1, "the loopback delivered a receive line word in the first cycle after i_rst_n");
+  client_cycle = reset_watch.client_done();
+  apb_cycle    = reset_watch.apb_done();
+  index        = longint'(reset_watch.tindex[1]);
+  if (client_cycle == 0)
+    $fatal(1, "client word %0d offered after i_rst_n was not taken by cycle k + 2", index);
+  if (apb_cycle == 0 || error)
+    $fatal(1, "APB write after i_rst_n: completed in cycle k + %0d, pslverr %0d", apb_cycle, error);
+  $display("sd_rst_pulse: client word %0d taken in cycle k + %0d, APB write completed in k + %0d",
+           index, client_cycle, apb_cycle);
+  reg_expect(REG_TX_OH_USER, PULSE_USER);
+  reg_expect(REG_TX_ACTIVE, TX_CFG_RESET_SD);
+
+  // relock on the new chain
+  wait_rx_sync(frames_to_cycles(6.0) + 2000);
+  run_frames(real'(frames));
+  loopback_finish();
+  if (sink.received == 0) $fatal(1, "no word delivered after i_rst_n");
+  snapshot();
+  expect_counter(CNT_LOF, 0);
+  $display("sd_rst_pulse: %0d words received after i_rst_n, the first taken after it %s",
+           sink.received, sink.arrival_edge(index) < 0 ? "not among them" : "among them");
+  result("pulse_client_cycle", $sformatf("%0d", client_cycle));
+  result("pulse_apb_cycle", $sformatf("%0d", apb_cycle));
+  result("first_word_received", $sformatf("%0d", sink.arrival_edge(index) >= 0));
+endtask
+
 // TEST: SD_TX_SRST
 // TX_SRST in mid-traffic on a noiseless loopback. The line stream breaks, so the receiver loses
 // the frame and relocks on the new chain. The first cycle after the release carries an APB read
