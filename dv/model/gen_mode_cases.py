@@ -809,6 +809,92 @@ def build_relock(out_dir, command: str) -> list:
                               ["offset=0"])
 
 
+# FAR-END RESTART IN THE SAME MODE
+# The receiver locks, and some frames later the far end restarts from reset at a frame boundary and
+# sends a new chain in the same mode: index 0, chain_start, a block encoded against the all-zero
+# predecessor. Index 0 contradicts the prediction, counts in CNT_LOM and keeps the predicted index,
+# while its chain_start pairs its block with the all-zero block. Index 1 confirms the jump, counts
+# again and starts a new pairing. The window holds old blocks across the restart. Each case is
+# (name, m, frames after the lock frame before the restart, block bit error rate).
+SAME_RESTART_CASES = (("rx_restart_256", 256, 6, 0.0), ("rx_restart_256_noisy", 256, 6, 1e-3),
+                      ("rx_restart_320", 320, 5, 0.0), ("rx_restart_320_noisy", 320, 5, 8e-4))
+SAME_RESTART_NEW_FRAMES = 12
+SAME_RESTART_SEED = 23
+
+
+def same_restart_plan(m: int, old_frames: int) -> tuple[list, int]:
+    mode = mm.mode_value(m, 2)
+    cmax = mm.mode_info(mode).count_max
+    steps = [Step(mode), Step(mode, note="lock frame")]
+    steps += [Step(mode, cmax if n % 2 else 20 + 4 * n) for n in range(old_frames)]
+    restart = len(steps)
+    for n in range(SAME_RESTART_NEW_FRAMES):
+        steps.append(Step(mode, cmax if n % 3 else 30 + n, restart=n == 0,
+                          note="far-end restart in the same mode, index 0, chain_start"
+                          if n == 0 else ""))
+    steps += [Step(mode) for _ in range(FLUSH_FRAMES)]
+    return steps, restart
+
+
+def build_same_restart(out_dir, command: str, name: str, m: int, old_frames: int,
+                       error_rate: float) -> list:
+    steps, restart = same_restart_plan(m, old_frames)
+    line, sent, starts, _ = build_line(steps, seed=SAME_RESTART_SEED, error_rate=error_rate)
+    res = mm.receive(line.reshape(-1))
+    index = {p: i for i, p in enumerate(starts)}
+    events = [(e[0], index.get(e[1])) for e in res.events
+              if e[0] in ("sync", "loss", "lom", "jump", "hdr_err", "mode_change")]
+    planned = [("sync", 1), ("lom", restart), ("lom", restart + 1), ("jump", restart + 1)]
+    if events != planned:
+        raise RuntimeError(f"{name}: receive events {events}, planned {planned}")
+    run = dm.run(line, np.arange(len(line), dtype=np.int64))
+    words, users, owners = run.words()
+    if len(run.windows) != 1:
+        raise RuntimeError(f"{name}: {len(run.windows)} windows")
+    blocks = {index.get(b.frame.position): b for b in run.windows[0].blocks}
+    pairing = [(blocks[i].fields.chain_start, blocks[i].pred) for i in (restart - 1, restart,
+                                                                        restart + 1, restart + 2)]
+    if pairing != [(0, "prev"), (1, "zero"), (0, "none"), (0, "prev")]:
+        raise RuntimeError(f"{name}: chain_start and pairing around the restart {pairing}")
+    output = {ob.block.frame.position for ob in run.outputs}
+    traffic = [i for i, s in enumerate(steps) if s.count]
+    if any(i < 1 or starts[i] not in output for i in traffic):
+        raise RuntimeError(f"{name}: traffic frames are not all output")
+    marked = sum(1 for ob in run.outputs if ob.block.uncorrectable)
+    wrong = sum(1 for ob, n in owners if not ob.block.uncorrectable and not np.array_equal(
+        ob.words[n], sent[index[ob.block.frame.position]][n]))
+    if not np.array_equal(words, np.concatenate([sent[i] for i in traffic])) and not error_rate:
+        raise RuntimeError(f"{name}: the words sent are not delivered")
+    if error_rate:
+        corrected = run.counters["corr_ones"] + run.counters["corr_zeros"]
+        if not corrected or 2 * marked >= len(run.outputs) or wrong:
+            raise RuntimeError(f"{name}: {corrected} corrections, {marked} of {len(run.outputs)} "
+                               f"blocks marked, {wrong} unmarked words wrong")
+    elif marked or users.any() or run.counters["corr_ones"] + run.counters["corr_zeros"]:
+        raise RuntimeError(f"{name}: decoder model counters {run.counters} on a clean line")
+    notes = [f"frame {restart} is the first after a far-end restart in the same mode at a frame "
+             "boundary, with index 0 and chain_start, and its block pairs with the all-zero block",
+             f"index 0 and index 1 of frames {restart} and {restart + 1} both count in CNT_LOM, "
+             f"and the block of frame {restart + 1} starts a new pairing",
+             f"the window holds the blocks of frames 1 to {restart - 1} at the restart",
+             (f"binary-symmetric errors at {error_rate:g} in the block bits of every frame, none "
+              f"in the headers, {marked} of {len(run.outputs)} blocks marked"
+              if error_rate else "clean line"),
+             "the expected words come from the HD decoder model"]
+    folder = Path(out_dir) / name
+    files = write_decoder_case(folder, name, steps, line, {}, run, notes, command, ["offset=0"])
+    # the sent words, against which check_dec --unmarked-sent compares every unmarked word
+    mm.write_client_file(folder / "tx_words.hex", np.concatenate(sent), comment=command)
+    return files + [(folder / "tx_words.hex", (folder / "tx_words.hex").stat().st_size)]
+
+
+def build_same_restarts(out_dir, command: str) -> list:
+    files = []
+    for name, m, old_frames, error_rate in SAME_RESTART_CASES:
+        files += build_same_restart(out_dir, command, name, m, old_frames, error_rate)
+    return files
+
+
 # CASE FILES
 def build(out_dir, command: str | None = None) -> list:
     """Write the case folders under out_dir and return (path, size) of each file."""
@@ -877,7 +963,7 @@ def build(out_dir, command: str | None = None) -> list:
         + build_split_noisy(out_dir, command) \
         + build_noisy(out_dir, command) + build_restart(out_dir, command) \
         + build_restart(out_dir, command, first_decoded=True) \
-        + build_chain_start(out_dir, command)
+        + build_chain_start(out_dir, command) + build_same_restarts(out_dir, command)
 
 
 def main(argv=None) -> int:
