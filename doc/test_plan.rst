@@ -265,6 +265,17 @@ tests are checked after the run by ``check_tx.py``.
      - ``i_rst_n`` in mid-frame on a locked loopback with traffic both ways,
        an APB read and a client beat in the first cycles after it, relock in
        the reset mode and delivery of every later word
+   * - ``rst_pulse``
+     - ``i_rst_n`` low in exactly one cycle, W + 3 frames into a locked
+       m = 256, t = 2 loopback at W = 7, with the client always valid and the
+       line always ready. An APB write has its setup phase in the reset
+       cycle, so its access phase and a client word are both attempted in the
+       first cycle after the release. Each must complete in that cycle or the
+       next, and ``o_tx_tready``, ``o_tx_line_valid``, ``o_rx_tvalid`` and
+       ``o_pready`` must be low in the reset cycle and the one after it. The
+       new chain runs in the reset mode (m = 512, t = 2), and its relock,
+       words, ``o_rx_tuser`` and counters are checked against the decoder
+       model from the dump taken at the release
 
 Decoder tests
 -------------
@@ -359,6 +370,18 @@ output.
        of them by its own rows and part by the columns of the next pair. The
        block and the block before it leave marked (R2-1, R4-1, R4-5). Words,
        ``o_rx_tuser`` and counters against the decoder model
+   * - ``rx_restart_256``, ``rx_restart_256_noisy``, ``rx_restart_320``,
+       ``rx_restart_320_noisy``
+     - the receiver locks at t = 2 and W = 7, and six (m = 256) or five
+       (m = 320) frames after the lock frame the far end restarts in the same
+       mode at a frame boundary, with the window full of old blocks. The new
+       chain starts with index 0 and ``chain_start``, and its first block is
+       encoded against the all-zero predecessor. Index 0 and index 1 both
+       count in ``CNT_LOM``, the first new block pairs with the all-zero
+       block, and the second starts a new pairing. Clean line, and block
+       errors at 1e-3 (m = 256) or 8e-4 (m = 320) with most blocks
+       corrected. Words, ``o_rx_tuser`` and every counter against the
+       decoder model, and every unmarked word against the words sent
    * - ``rx_chain_start_rows``
      - a countdown from t = 3 to t = 2 at m = 256, with three errors in
        column 5 of the first t = 2 block, at rows 10, 20 and 30. The block
@@ -641,6 +664,10 @@ exceptions).
    * - ``sd_rst_por``
      - ``i_rst_n`` in mid-traffic, an APB access and a client word in the
        first cycle after it, relock and every later word in order
+   * - ``sd_rst_pulse``
+     - ``i_rst_n`` low in exactly one cycle in mid-traffic with the client
+       always valid, checked as ``rst_pulse``. The relock and everything after
+       it bit for bit with the model
    * - ``sd_tx_srst``
      - a TX soft reset in mid-traffic, an APB access and a client word in the
        first cycle after it, loss, relock and the words after it in order
@@ -819,15 +846,17 @@ Eb/N0 against the model, and ``dec_256_4_6e3`` runs the worst HD mode.
        ``prbs_e2e_512_2``
    * - receive mode changes and relock
      - ``rx_mode_gap``, ``rx_mode_lost_countdown``, ``rx_mode_t_rise``,
-       ``rx_mode_split_noisy``, ``rx_mode_restart_hdr_err``
+       ``rx_mode_split_noisy``, ``rx_mode_restart_hdr_err``,
+       ``rx_restart_256``
      - ``rx_mode_split_header`` (the frame plan of ``rx_mode_split_noisy``
        without line errors), ``rx_mode_lost_noisy``,
        ``rx_mode_restart_hdr_dec``, ``rx_relock_shorter``,
-       ``rx_mode_loop_512_256``
+       ``rx_mode_loop_512_256``, ``rx_restart_256_noisy``,
+       ``rx_restart_320``, ``rx_restart_320_noisy``
    * - SD
-     - ``sd_regs_reset``, ``sd_rst_por``, ``sd_lock``, ``sd_rate_200g``,
-       ``sd_pace124``, ``sd_overrun``, ``sd_overrun_long``, ``sd_srst``,
-       ``sd_tx_srst``, ``sd_burst_srst``, ``sd_irq_line``
+     - ``sd_regs_reset``, ``sd_rst_por``, ``sd_rst_pulse``, ``sd_lock``,
+       ``sd_rate_200g``, ``sd_pace124``, ``sd_overrun``, ``sd_overrun_long``,
+       ``sd_srst``, ``sd_tx_srst``, ``sd_burst_srst``, ``sd_irq_line``
      - ``sd_dec_5p0``, ``sd_dec_4p35``, ``sd_dec_3p0``, ``sd_loss``,
        ``sd_prbs``, ``sd_prbs_err``, ``sd_irq``, ``sd_cnt_snapshot``,
        ``sd_tx_commit_frame``, ``sd_rx_cfg_traffic``, ``sd_tx_commit_edge``,
@@ -884,10 +913,13 @@ CI tests that run it.
      - ``dec_dr5_320_3`` (``+synd_check``)
    * - chain start, loss with blocks in the window
      - ``rx_chain_start_rows``, ``rx_case_loss_block``, ``dec_dr10_slip``
+   * - far-end restart in the same mode with blocks in the window
+     - ``rx_restart_256``
    * - an uncorrectable burst followed by a reset under traffic
      - ``dec_srst``, ``sd_burst_srst``
    * - ``i_rst_n`` alone in mid-traffic, an access in the first cycle after it
-     - ``rst_loopback``, ``regs_reset``, ``sd_rst_por``, ``sd_regs_reset``
+     - ``rst_loopback``, ``rst_pulse``, ``regs_reset``, ``sd_rst_por``,
+       ``sd_rst_pulse``, ``sd_regs_reset``
    * - transmit soft reset alone in mid-traffic, an access in the first cycle
        after it
      - ``tx_srst``, ``sd_tx_srst``
