@@ -709,6 +709,8 @@ task automatic reset_pulse(output longint first_index);
   logic error;
   int   client_cycle;
   int   apb_cycle;
+  $display("%s: i_rst_n low in the cycle that ends at edge %0d, in frame %0d of the segment",
+           test_name, now() + 1, monitor.segment_frames);
   client.offer_in_reset = 1'b1;
   reset_watch.arm();
   reset_watch.strict = 1'b1;

@@ -553,6 +553,8 @@ task automatic test_rst_pulse();
 
   // The counts of the models restart at the falling edge of cycle k, once they have recorded
   // cycle k - 1.
+  $display("%s: i_rst_n low in the cycle that ends at edge %0d, in frame %0d of the segment",
+           test_name, now() + 1, tx_segment_frames());
   client.offer_in_reset = 1'b1;
   reset_watch.arm();
   reset_watch.strict = 1'b1;
