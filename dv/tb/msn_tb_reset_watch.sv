@@ -19,6 +19,7 @@ module msn_tb_reset_watch (
   // SETTINGS
   bit          armed = 1'b0;  // record from the next cycle with i_rst_n low
   bit          strict = 1'b0;  // outputs low in every reset cycle and in the one after it
+  int          violations = 0;
 
   // RECORD
   // Entry c holds the values of cycle k + c, sampled by the edge that ends it, where k is the
@@ -74,6 +75,8 @@ module msn_tb_reset_watch (
   endfunction
 
   // ASSERTIONS
+  // A violation is reported at once and fails the test at its end, so that the run still shows
+  // how the rest of it compares with the models.
   logic reset_seen = 1'b0;
 
   always @(posedge i_clk) reset_seen <= !i_rst_n;
@@ -81,15 +84,23 @@ module msn_tb_reset_watch (
   a_quiet_through_release :
   assert property (@(posedge i_clk) strict && (!i_rst_n || reset_seen) |->
     !i_tx_tready && !i_tx_line_valid && !i_rx_tvalid && !i_pready)
-  else
-    $fatal(
-        1,
-        "%s: o_tx_tready %0d, o_tx_line_valid %0d, o_rx_tvalid %0d, o_pready %0d",
+  else begin
+    violations++;
+    $display(
+        "[%0t] a_quiet_through_release, %s: tready %0d line valid %0d rx valid %0d pready %0d",
+        $time,
         i_rst_n ? "first cycle after i_rst_n" : "i_rst_n low",
         i_tx_tready,
         i_tx_line_valid,
         i_rx_tvalid,
         i_pready
     );
+  end
+
+  task automatic check();
+    if (violations != 0)
+      $fatal(1, "a_quiet_through_release: %0d cycles with a port high in or after i_rst_n",
+             violations);
+  endtask
 
 endmodule

@@ -383,6 +383,7 @@ module tb_msn_fec_hd
     if (rx_dump.enabled) rx_dump_finish();
     sink.close_dump();
     write_test_files();
+    reset_watch.check();
     $display("TEST PASSED");
     $finish;
   end

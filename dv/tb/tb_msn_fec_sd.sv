@@ -263,6 +263,7 @@ module tb_msn_fec_sd
 
     sink.close_dump();
     write_results();
+    reset_watch.check();
     $display("TEST PASSED");
     $finish;
   end
