@@ -780,8 +780,9 @@ task automatic test_rst_pulse();
   while (sink.received == 0) @(posedge i_clk);
   wait_cycles($urandom_range(int'(frame_cycles(test_mode)), 1));
 
-  received_before = sink.received;
+  // Words that leave before cycle k count before the reset, and none arrives until the relock.
   reset_pulse(first_index);
+  received_before = sink.received;
   reg_expect(REG_TX_OH_USER, PULSE_USER);
   reg_expect(REG_TX_ACTIVE, TX_CFG_RESET);
 
