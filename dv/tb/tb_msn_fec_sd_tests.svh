@@ -543,6 +543,7 @@ task automatic test_rst_pulse();
   int     client_cycle;
   int     apb_cycle;
   longint index;
+  longint deadline;
 
   loopback_start();
   client.mode     = SOURCE_SATURATE;
@@ -606,6 +607,16 @@ task automatic test_rst_pulse();
   // relock on the new chain
   wait_rx_sync(frames_to_cycles(6.0) + 2000);
   run_frames(real'(frames));
+
+  // The ingress FIFO is full, and 512 words take about ten frames at 55 slots a frame.
+  client.enable = 1'b0;
+  while (client.pending) @(posedge i_clk);
+  deadline = now() + frames_to_cycles(real'(SETTLE_FRAMES) + 12.0);
+  while (sink.expected_word.size() != 0) begin
+    if (now() > deadline)
+      $fatal(1, "%0d client words taken after i_rst_n still missing", sink.expected_word.size());
+    @(posedge i_clk);
+  end
   loopback_finish();
   if (sink.received == 0) $fatal(1, "no word delivered after i_rst_n");
   snapshot();
