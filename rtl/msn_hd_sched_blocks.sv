@@ -372,8 +372,11 @@ module msn_hd_sched_blocks
     o_check_own_valid = pair_exists(second.valid, meta_r[second.slot].pair_exists,
                                     meta_r[second.slot].zero_column, first_valid);
     o_check_own_entry = meta_r[second.slot].entry;
+    // A next block with the all-zero predecessor forms no pair with this one, so its column
+    // components say nothing of this block.
     o_check_next_valid = pair_exists(third.valid, meta_r[third.slot].pair_exists,
-                                     meta_r[third.slot].zero_column, second.valid);
+                                     meta_r[third.slot].zero_column, second.valid)
+        && !meta_r[third.slot].zero_column;
     o_check_next_entry = meta_r[third.slot].entry;
     // A next block with a header error may be the first of a new chain, so the decodes of its
     // pair may have left a wrong codeword in this block.

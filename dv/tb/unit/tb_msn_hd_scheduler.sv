@@ -513,7 +513,9 @@ module tb_msn_hd_scheduler;
         b0 = period_n - w_use + 1;
         if (b0 >= 0 && b0 < nframes && acc[b0] && block_epoch[b0] == epoch && !discarded[b0]) begin
           longint o;
-          if (pair_exists(b0 + 1, epoch, period_n)) exp_check[p+SPEC_L_D] = '{block: b0, own: 0};
+          // a next block with the all-zero predecessor forms no pair with block 0
+          if (pair_exists(b0 + 1, epoch, period_n) && !(fr[b0+1].chain_start && !eff_linked[b0+1]))
+            exp_check[p+SPEC_L_D] = '{block: b0, own: 0};
           if (pair_exists(b0, epoch, period_n)) exp_check[p+SPEC_L_D+1] = '{block: b0, own: 1};
           o = p - SPEC_D_P + SPEC_OFFSET;
           if (due[b0] > o) o = due[b0];
