@@ -10,6 +10,11 @@ Synthesis, layout and netlists
 
 * The HD top is not timed, because ``make synth UNITS=msn_fec_hd`` has not
   finished, so paths between HD units are checked only against 30% budgets.
+* The block reset is not timed in the large units (syndrome store, engine
+  array, window, SD decoder, buffers, output unit, engine and encoder) or in
+  the SD top, because their runs take hours each and have not been repeated
+  since ``make synth`` times the reset. Their rows come from runs that left it
+  out.
 * The tops and the units above about 60,000 cells are not laid out, because
   a layout on the 24 GB build machine holds no more. The receive latency
   unit, the PRBS checker and the SD shared units are not in the layout list.
@@ -105,6 +110,9 @@ Tests
   ``PRBS_CHK_EN``, because the specification ties it to a frame boundary.
 * ``sd_tx_srst`` does not check that the word of the first cycle after the
   reset arrives, because the looped-back receiver loses the first frames.
+* ``sd_rst_por`` does not check the words of the first frame after the
+  release of ``i_rst_n``, because that frame is the hunt frame of the
+  looped-back receiver and never reaches the client.
 * The crossing drop after a chain restart is reached at one timing only, in
   ``rx_mode_split_noisy``, because only a gap inside a header reaches it.
 * A neighbour-pair flag cleared in error is caught only by the output

@@ -179,8 +179,8 @@ tests are checked after the run by ``check_tx.py``.
    * - Test
      - What it checks
    * - ``regs_reset``
-     - register reset values through the top, ``o_pslverr``, an APB access in
-       the first cycle after ``i_rst_n``
+     - register reset values through the top, ``o_pslverr``, an APB read that
+       starts in the first cycle after ``i_rst_n``
    * - ``tx_modes``
      - frames in all 15 HD modes, bit for bit against the model
    * - ``tx_rate_<m>_<t>``
@@ -679,8 +679,9 @@ exceptions).
      - an RX soft reset with an APB access and a client word in the first
        cycle after it
    * - ``sd_rst_por``
-     - ``i_rst_n`` in mid-traffic, an APB access and a client word in the
-       first cycle after it, relock and every later word in order
+     - ``i_rst_n`` in mid-traffic, an APB setup phase in the first cycle after
+       it and the access phase and a client word in the second, relock, and
+       every word from the lock frame on in order
    * - ``sd_rst_pulse``
      - ``i_rst_n`` low in exactly one cycle in mid-traffic with the client
        always valid, checked as ``rst_pulse``. The relock and everything after
