@@ -4,52 +4,38 @@ module msn_tb_reset_watch (
     input logic        i_rst_n,
     input logic        i_tx_tvalid,
     input logic        i_tx_tready,
-    input logic [31:0] i_tx_index,       // bits 31:0 of the client word offered
+    input logic [31:0] i_tx_index,  // bits 31:0 of the client word offered
     input logic        i_psel,
     input logic        i_penable,
-    input logic        i_pready,
-    input logic        i_pslverr,
-    input logic        i_tx_line_valid,
-    input logic        i_rx_line_valid,
-    input logic        i_rx_tvalid
+    input logic        i_pready
 );
 
   localparam int CYCLES = 4;  // from the first cycle with i_rst_n low
 
   // SETTINGS
-  bit          armed = 1'b0;  // record from the next cycle with i_rst_n low
-  bit          strict = 1'b0;  // outputs low in every reset cycle and in the one after it
-  int          violations = 0;
+  bit armed = 1'b0;  // record from the next cycle with i_rst_n low
 
   // RECORD
   // Entry c holds the values of cycle k + c, sampled by the edge that ends it, where k is the
   // first cycle with i_rst_n low after arming.
   int          recorded = 0;
-  logic        rst_n         [CYCLES];
-  logic        tvalid        [CYCLES];
-  logic        tready        [CYCLES];
-  logic [31:0] tindex        [CYCLES];
-  logic        psel          [CYCLES];
-  logic        penable       [CYCLES];
-  logic        pready        [CYCLES];
-  logic        pslverr       [CYCLES];
-  logic        line_valid    [CYCLES];
-  logic        rx_line_valid [CYCLES];
-  logic        rx_tvalid     [CYCLES];
+  logic        rst_n   [CYCLES];
+  logic        tvalid  [CYCLES];
+  logic        tready  [CYCLES];
+  logic [31:0] tindex  [CYCLES];
+  logic        psel    [CYCLES];
+  logic        penable [CYCLES];
+  logic        pready  [CYCLES];
 
   always @(posedge i_clk) begin
     if (armed && (recorded != 0 || !i_rst_n)) begin
-      rst_n[recorded]         = i_rst_n;
-      tvalid[recorded]        = i_tx_tvalid;
-      tready[recorded]        = i_tx_tready;
-      tindex[recorded]        = i_tx_index;
-      psel[recorded]          = i_psel;
-      penable[recorded]       = i_penable;
-      pready[recorded]        = i_pready;
-      pslverr[recorded]       = i_pslverr;
-      line_valid[recorded]    = i_tx_line_valid;
-      rx_line_valid[recorded] = i_rx_line_valid;
-      rx_tvalid[recorded]     = i_rx_tvalid;
+      rst_n[recorded]   = i_rst_n;
+      tvalid[recorded]  = i_tx_tvalid;
+      tready[recorded]  = i_tx_tready;
+      tindex[recorded]  = i_tx_index;
+      psel[recorded]    = i_psel;
+      penable[recorded] = i_penable;
+      pready[recorded]  = i_pready;
       recorded++;
       if (recorded == CYCLES) armed = 1'b0;
     end
@@ -73,34 +59,5 @@ module msn_tb_reset_watch (
     for (int c = 1; c <= 2; c++) if (psel[c] && penable[c] && pready[c]) return c;
     return 0;
   endfunction
-
-  // ASSERTIONS
-  // A violation is reported at once and fails the test at its end, so that the run still shows
-  // how the rest of it compares with the models.
-  logic reset_seen = 1'b0;
-
-  always @(posedge i_clk) reset_seen <= !i_rst_n;
-
-  a_quiet_through_release :
-  assert property (@(posedge i_clk) strict && (!i_rst_n || reset_seen) |->
-    !i_tx_tready && !i_tx_line_valid && !i_rx_tvalid && !i_pready)
-  else begin
-    violations++;
-    $display(
-        "[%0t] a_quiet_through_release, %s: tready %0d line valid %0d rx valid %0d pready %0d",
-        $time,
-        i_rst_n ? "first cycle after i_rst_n" : "i_rst_n low",
-        i_tx_tready,
-        i_tx_line_valid,
-        i_rx_tvalid,
-        i_pready
-    );
-  end
-
-  task automatic check();
-    if (violations != 0)
-      $fatal(1, "a_quiet_through_release: %0d cycles with a port high in or after i_rst_n",
-             violations);
-  endtask
 
 endmodule

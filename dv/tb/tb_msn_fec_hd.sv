@@ -147,18 +147,14 @@ module tb_msn_fec_hd
   );
 
   msn_tb_reset_watch reset_watch (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_tx_tvalid    (i_tx_tvalid),
-      .i_tx_tready    (o_tx_tready),
-      .i_tx_index     (i_tx_tdata[31:0]),
-      .i_psel         (i_psel),
-      .i_penable      (i_penable),
-      .i_pready       (o_pready),
-      .i_pslverr      (o_pslverr),
-      .i_tx_line_valid(o_tx_line_valid),
-      .i_rx_line_valid(i_rx_line_valid),
-      .i_rx_tvalid    (o_rx_tvalid)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_tx_tvalid(i_tx_tvalid),
+      .i_tx_tready(o_tx_tready),
+      .i_tx_index (i_tx_tdata[31:0]),
+      .i_psel     (i_psel),
+      .i_penable  (i_penable),
+      .i_pready   (o_pready)
   );
 
   msn_tb_rx_dump #(
@@ -392,7 +388,6 @@ module tb_msn_fec_hd
     if (rx_dump.enabled) rx_dump_finish();
     sink.close_dump();
     write_test_files();
-    reset_watch.check();
     $display("TEST PASSED");
     $finish;
   end

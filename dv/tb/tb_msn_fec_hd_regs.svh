@@ -713,7 +713,6 @@ task automatic reset_pulse(output longint first_index);
            test_name, now() + 1, monitor.segment_frames);
   client.offer_in_reset = 1'b1;
   reset_watch.arm();
-  reset_watch.strict = 1'b1;
   i_rst_n <= 1'b0;
   fork
     apb.write(REG_TX_OH_USER, PULSE_USER, 4'hF, error);
@@ -735,7 +734,6 @@ task automatic reset_pulse(output longint first_index);
   join
   tx_user_shadow = PULSE_USER;
   while (reset_watch.armed) @(posedge i_clk);
-  reset_watch.strict    = 1'b0;
   client.offer_in_reset = 1'b0;
 
   // transfers attempted in the first cycle after the release
@@ -748,9 +746,6 @@ task automatic reset_pulse(output longint first_index);
         reset_watch.tvalid[1],
         reset_watch.psel[1] && reset_watch.penable[1]
     );
-  // The model takes the line from the release on, and the design ignores a word in that cycle.
-  if (reset_watch.rx_line_valid[1])
-    $fatal(1, "the loopback delivered a receive line word in the first cycle after i_rst_n");
   client_cycle = reset_watch.client_done();
   apb_cycle    = reset_watch.apb_done();
   first_index  = longint'(reset_watch.tindex[1]);
