@@ -2,8 +2,8 @@ Known issues
 ============
 
 Each point is a feature not built, a missed target, a failing test, a
-skipped or waived check, or a weakness, with its reason. The failing tests
-are listed under Tests and in ``dv/tests/known_failures.txt``.
+skipped or waived check, or a weakness, with its reason. No test fails at
+present, and ``dv/tests/known_failures.txt`` lists none.
 
 Synthesis, layout and netlists
 ------------------------------
@@ -82,20 +82,6 @@ Proofs and mutants
 Tests
 -----
 
-* ``rst_pulse``, ``sd_rst_pulse`` and ``sd_rst_pulse_s2`` fail, because the
-  block does not yet register ``i_rst_n``. With ``i_rst_n`` low for one cycle,
-  ``o_tx_line_valid`` (and in two of the runs ``o_rx_tvalid``) is high in that
-  cycle, and ``o_tx_tready`` and ``o_pready`` are high in the cycle after it,
-  where the reset semantics the tests are written against hold all four low.
-  The rest of each run passes: the client word and the APB write of the
-  first cycle after the release complete, and the new chain agrees with the
-  models.
-* ``rx_restart_256_noisy`` fails, because the last block before a far-end
-  restart in the same mode is marked uncorrectable when the chain-start block
-  after it is uncorrectable. The two blocks form no pair, so the mark is
-  wrong (interface specification, HD decoder, Output, latency and loss). Its
-  words are correct. The clean restarts and ``rx_restart_320_noisy``, whose
-  chain-start block is corrected, pass.
 * ``tb_msn_hd_engine_array`` runs at 16 engines, because at 64 it needs more
   memory than CI has. The top-level decoder tests run it at 64.
 * The conflict record, window plane and syndrome group are compiled per
@@ -110,6 +96,10 @@ Tests
   ``PRBS_CHK_EN``, because the specification ties it to a frame boundary.
 * ``sd_tx_srst`` does not check that the word of the first cycle after the
   reset arrives, because the looped-back receiver loses the first frames.
+* ``sd_rst_pulse`` checks that the client word of the first cycle after the
+  release is taken, but not its data, because it travels in the hunt frame
+  of the looped-back receiver and the SD testbench checks only the heads of
+  transmit frames. ``rst_pulse`` checks it on the line (``check_tx.py``).
 * ``sd_rst_por`` does not check the words of the first frame after the
   release of ``i_rst_n``, because that frame is the hunt frame of the
   looped-back receiver and never reaches the client.
