@@ -40,7 +40,8 @@ HD units
 
 Every unit below meets 450 MHz before placement with the block reset timed.
 The rows come from one run of the default list, with the receive latency
-unit and the PRBS checker run after it.
+unit and the PRBS checker run after it and the scheduler run again after its
+last change.
 
 =====================  =======  ======  ======  ================  =======================================================  ======  =========================  ======================================================
 Unit                   Cells    Flops   Macros  Worst slack (ps)  Worst path                                               Levels  Register to register (ps)  Make target
@@ -55,7 +56,7 @@ Unit                   Cells    Flops   Macros  Worst slack (ps)  Worst path    
 ``msn_rx_deframer``    130,118  15,159  0       854               ``u_hdr_decoder/s3_sigma3_r`` to ``u_hdr_decoder/o_ok``  25      854                        ``make synth``
 ``msn_rx_egress``      143,526  12,227  34      633               ``u_fifo/read_ptr_r`` to ``u_fifo/read_ptr_r``           9       633                        ``make synth``
 ``msn_hd_engine``      25,591   1,118   0       560               ``i_synd`` to ``u_locator/sigma2_r``                     22      789                        ``make synth``
-``msn_hd_scheduler``   6,558    871     0       313               ``i_beat`` to ``o_ingest_clear``                         14      956                        ``make synth``
+``msn_hd_scheduler``   6,492    871     0       319               ``i_beat`` to ``o_ingest_clear``                         13      900                        ``make synth``
 ``msn_rx_latency``     1,128    214     0       1,112             ``i_block_count`` to ``announced_r``                     10      1,556                      ``make synth UNITS="msn_rx_latency msn_prbs_checker"``
 ``msn_prbs_checker``   11,839   2,490   0       1,407             ``i_rst_n`` to ``run_r``                                 4       1,407                      the same
 =====================  =======  ======  ======  ================  =======================================================  ======  =========================  ======================================================
@@ -224,10 +225,21 @@ still fails the target. A block that stops after global routing gives the
 flow's own report of that step (global routing parasitics, propagated clocks,
 corner of the worst path in brackets).
 
+A routed block passes only when all four worst slacks (setup and hold at WC
+and BC) are 0 or more, the router reports no violation, every signal net
+with two or more pins has a routed wire in ``6_final.odb``, and the flow
+exited without an error. Otherwise its line in ``pnr.rpt`` carries
+``FAILED`` with the reasons, still with every figure, and ``make pnr``
+fails.
+
 Detailed routing runs on ``PNR_CORES`` threads (2 by default), because its
 memory grows with the thread count. The HD engine peaked at 7.9 GB on eight
 threads, the SD select stage at 10.2 GB on four, and the performance monitor
 at 4.96 GB on two. Every row below comes from the present config and SDC.
+The register block, performance monitor, scheduler, algebra stage and window
+bank were laid out again with the present gate and pass it with no unrouted
+net. The band row and the select stage were read by the earlier report, which
+did not count unrouted nets.
 
 ==========================  ==================  ========  ==============  =======================  ======================  =====================  ==========================================
 Block                       Cells               Core use  Last step       Setup slack WC, BC (ps)  Hold slack WC, BC (ps)  Router DRC violations  Make target
@@ -319,7 +331,7 @@ with the ASAP7 cell models, the netlists of its black boxes linked, and a
 model of ``fakeregfile_128x64`` at the pins of its Liberty view
 (``dv/tb/gls/``). Every flop and macro word starts X. The inputs are held at
 0 and the ready inputs at 1, the clock runs, and ``i_rst_n`` is low for one
-cycle, because the specification gives no minimum reset length. Every control
+cycle, the shortest reset of the specification. Every control
 output must then be 0 or 1 in each of the 16 cycles after the release.
 Control outputs are all outputs except the payload and the fields that a
 valid qualifies, which ``dv/tb/gls/run_gls.py`` lists per unit. The line of a
@@ -391,7 +403,9 @@ Unit                        Build  Cells                Result                  
 * The window output unit (290,540 cells in ``make synth``), the whole
   window, the HD decoder and both tops are larger than the limit and are
   not run. The HD encoder row gives its ``make synth`` count.
-* The netlists are those of ``make synth`` of this RTL.
+* The rows come from a run before the scheduler's last two changes and
+  before the tops registered the block reset. The unit netlists other than the
+  scheduler's are unchanged since, and ``make gls`` has not been run again.
 * One HD and one SD top-level test run with the smaller unit netlists in
   place of their RTL (test plan, Netlist test). The whole tops have not run
   as netlists.

@@ -22,6 +22,9 @@ Synthesis, layout and netlists
   because detailed routing with the present SDC has not ended (HD engine,
   SD syndrome stage, store index unit), needs about 10 GB (SD metric stage),
   or floorplan setup repair from -413 ps has not ended (conflict record).
+* The band row and the SD select stage have not been laid out again since
+  ``make pnr`` counts unrouted nets, because the select stage alone takes
+  about 1.5 hours and 10 GB, more than the time left for layout.
 * The store index unit is laid out as the store group at E = 1, because the
   group has no module for one index unit. Its parity trees take one engine.
 * The layout SDC puts 100 ps of parent clock latency in each minimum input
@@ -53,6 +56,9 @@ Synthesis, layout and netlists
 * ``make gls`` checks every netlist left in the synthesis work folder, so a
   unit over 270,000 cells left there by ``make synth`` (the default list has
   the HD encoder) is listed as not run and fails the target.
+* ``make gls`` has not been run since the scheduler's last two changes and
+  the tops' reset register stage, because its first run after synthesis
+  takes about an hour per build.
 * The reset check resets each unit alone with idle inputs, so a reset under
   traffic and the decoder's reset flops are not checked at gate level. The
   SD engine stages, conflict record, window bank and band row have no
@@ -82,6 +88,10 @@ Proofs and mutants
 Tests
 -----
 
+* A far-end restart in the same mode with older blocks in the window is
+  tested in ``tb_msn_hd_scheduler`` and at the top level only, because
+  ``tb_msn_hd_engine_array`` derives the predecessor flags from its own model
+  and drains each chain before the next starts.
 * ``tb_msn_hd_engine_array`` runs at 16 engines, because at 64 it needs more
   memory than CI has. The top-level decoder tests run it at 64.
 * The conflict record, window plane and syndrome group are compiled per
