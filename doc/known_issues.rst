@@ -167,16 +167,16 @@ Design
 CI and regression
 -----------------
 
-* ``.ci/run`` misses its budgets. It took 42.3 minutes on eight cores
-  against about 30, and its 15,477 s of processor time need at least 129
-  minutes on two cores, against 90 and CI's limit of 120. The longest step on
+* ``.ci/run`` misses its budgets. It took 46.3 minutes on eight cores
+  shared with other jobs against about 30, and its 14,270 s of processor time
+  need at least 119 minutes on two cores, against 90 and CI's limit of 120. The longest step on
   eight cores is the Verilator lint of the HD top, which runs after the SD
   lint instead of beside it, and the largest costs on two cores are the
   mutant rows (3,510 s held to two cores), the top-level tests and the
   testbench builds (test plan, CI and regression).
-* ``make test`` runs 50 HD and 11 SD top-level tests, chosen so that every
-  feature and corner case runs and coverage is unchanged, because all 156 HD
-  and 48 SD tests take about 15,700 s of simulation. The rest run in
+* ``make test`` runs 52 HD and 12 SD top-level tests, chosen so that every
+  feature and corner case runs and coverage is unchanged, because all 161 HD
+  and 50 SD tests take about 16,000 s of simulation. The rest run in
   ``make regress`` (test plan, CI and regression).
 * Every SD top-level test runs on two seeds in ``make regress`` only. CI
   runs the first seed.

@@ -89,7 +89,7 @@ top-level test, those of `make test` included.
 | HD output and counters bit for bit with the model, 100 frames at three error rates per mode | At 64 engines, W = 7 and two passes, bit for bit at the middle rate of all 15 modes (words, `o_rx_tuser` and every counter) and in all 30 runs at the lowest and highest rates, with no uncorrectable block at the lowest rates and 16 to 104 uncorrectable blocks at the highest | `make regress` (`dec_<m>_<t>_<rate>`, with `dec_256_4_6e3` also in `make test`) |
 | SD output and counters bit for bit with the model, 100 frames at three error rates | bit for bit at Eb/N0 of 5.0, 4.35 and 3.0 dB, words, `o_rx_tuser` and counters, with 0, 55 and 107 of 107 output blocks uncorrectable | `make regress` (`sd_dec_*`) |
 | Stored syndromes equal the recomputed syndromes, proved at GF(2^4) and m = 8 | proved by k-induction (depth 6) against a running sum of syndrome contributions at GF(2^4), M_MAX = 8, E = 2 and T_MAX = 2. The step to the recomputed syndrome is checked in simulation only | `make formal` |
-| 90% of RTL lines and branches, every cover point of the test plan | lines 2,600 of 2,605 (99.8%), branches 1,131 of 1,139 (99.3%), 52 of 52 cover points, over the unit runs and the CI lists (83 runs) | `make test` |
+| 90% of RTL lines and branches, every cover point of the test plan | lines 2,653 of 2,658 (99.8%), branches 1,131 of 1,139 (99.3%), 52 of 52 cover points, over the unit runs and the CI lists (86 runs) | `make test` |
 | 30 mutants, each killed or proved equivalent, at most two waived | 55 rows over 19 units, every row killed or proved equivalent except M45, which is waived | `make mutants` |
 | 450 MHz on ASAP7, full-size design synthesized and timed | met before placement by the 11 units of the default list, the receive latency unit and the PRBS checker with the block reset timed, where `make synth` fails a unit on negative or missing slack. The large HD and SD units (the whole syndrome store by 537 ps after repair) and the SD top (516 ps) meet it in earlier runs that left the block reset out of timing, and have not been run since. The HD top has no timing figure (Implementation, Synthesis) | `make synth` |
 | Layout of each block at both corners with every net routed, no router DRC violation and no negative slack | unit by unit, with `make pnr` failing a block on a negative slack, a router violation, an unrouted net or a flow error. The register block, performance monitor, scheduler, SD algebra stage and window bank pass it. The band row and the SD select stage were routed earlier with positive slack and no router violation, before unrouted nets were counted. The other five blocks of the layout list stop at global routing, placement or synthesis, and the large units and both tops are not laid out (Implementation, Layout) | `make pnr` |
@@ -127,15 +127,15 @@ the ASAP7 platform, and `make gls` also needs Icarus Verilog.
 
 The CI run (`.ci/run`) installs the Python packages and ccache that it needs and runs
 `make lint test elab`, `make formal` and `make mutants`, with job counts
-from `nproc`. It passed in 42 minutes on eight cores, above its aim of about 30,
-and needs more than its 90 minutes on two cores (test plan, CI and
-regression).
+from `nproc`. It passed in 46 minutes on eight cores shared with other jobs,
+above its aim of about 30, with 14,270 s of processor time, which needs more
+than its 90 minutes on two cores (test plan, CI and regression).
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | model self-tests, unit testbenches, the CI top-level tests of both builds (`dv/tests/tests.txt`, `dv/tests/tests_sd.txt`) against the Python model, the register header check and the coverage report |
-| `make regress` | every top-level test of both builds (156 HD and 48 SD) on the testbenches of `make test`, outside CI |
+| `make regress` | every top-level test of both builds (161 HD and 50 SD) on the testbenches of `make test`, outside CI |
 | `make elab` | Yosys elaboration of both builds, with checks for latches, loops, undriven and multiply driven nets |
 | `make test-sd`, `make lint-sd`, `make elab-sd` | the SD parts of `make test`, `make lint` and `make elab` |
 | `make formal` | SymbiYosys proofs at small sizes, and the same properties as assertions in Verilator |
