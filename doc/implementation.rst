@@ -246,7 +246,7 @@ Block                       Cells               Core use  Last step       Setup 
 ==========================  ==================  ========  ==============  =======================  ======================  =====================  ==========================================
 ``msn_regs``                4,611               30%       routed          135, 491                 34, 48                  0                      ``make pnr BLOCKS=msn_regs``
 ``msn_perf_mon``            11,431              50%       routed          961, 1,255               23, 44                  0                      ``make pnr BLOCKS=msn_perf_mon``
-``msn_hd_scheduler``        6,174               50%       routed          64, 517                  16, 37                  0                      ``make pnr BLOCKS=msn_hd_scheduler``
+``msn_hd_scheduler``        6,194               50%       routed          204, 587                 16, 34                  0                      ``make pnr BLOCKS=msn_hd_scheduler``
 ``msn_sd_eng_algebra``      1,654               50%       routed          237, 936                 33, 56                  0                      ``make pnr BLOCKS=msn_sd_eng_algebra``
 ``msn_hd_window_bank``      783                 20%       routed          1,131, 1,372             24, 25                  0                      ``make pnr BLOCKS=msn_hd_window_bank``
 ``msn_hd_window_band_row``  21,774              30%       routed          729, 1,152               78, 76                  0                      ``make pnr BLOCKS=msn_hd_window_band_row``
