@@ -252,9 +252,11 @@ PNR_ARGS_msn_hd_window_band_row := CORE_UTILIZATION=30
 PNR_ARGS_msn_hd_synd_group_e1 := CORE_UTILIZATION=30
 
 
-pnr: $(addprefix pnr-,$(BLOCKS))
-	cat $(foreach unit,$(BLOCKS),$(WORK)/$(unit)/pnr.rpt) > $(WORK)/pnr_summary.txt
-	cat $(WORK)/pnr_summary.txt
+# Every block is laid out and reported before the target fails on any of them.
+pnr:
+	status=0; for block in $(BLOCKS); do $(MAKE) pnr-$$block || status=1; done; \
+	  cat $(foreach unit,$(BLOCKS),$(WORK)/$(unit)/pnr.rpt) > $(WORK)/pnr_summary.txt; \
+	  cat $(WORK)/pnr_summary.txt; exit $$status
 
 # The exit status of the flow is kept in flow.status and read by the report, which still writes
 # the line of a block whose flow failed.
