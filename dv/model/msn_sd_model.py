@@ -48,6 +48,58 @@ def encode_beats(beats_in: np.ndarray) -> np.ndarray:
     return block_to_beats(mm.sd_encode(info))
 
 
+# TRANSMIT FRAMES
+FRAME_BITS = mm.HDR_W + mm.SD_N * mm.SD_N
+OH_FRAME_BITS = mm.HDR_W + mm.SD_N + (mm.OH_W - mm.SD_K)  # header and overhead, in frame bits
+
+
+def info_to_frame_bit(n: int) -> int:
+    """Frame bit of information bit n."""
+    row, col = divmod(n, mm.SD_K)
+    return mm.HDR_W + row * mm.SD_N + col
+
+
+def slot_frame_bits(slot: int) -> np.ndarray:
+    """Frame bits of the 1,024 bits of a payload slot, bit 0 first."""
+    n = mm.OH_W + slot * mm.CLIENT_W + np.arange(mm.CLIENT_W)
+    return mm.HDR_W + (n // mm.SD_K) * mm.SD_N + n % mm.SD_K
+
+
+def data_slots(count: int) -> np.ndarray:
+    return np.flatnonzero(mm.slot_map(mm.SD_SLOTS, count))
+
+
+def line_overhead(frame_bits: np.ndarray) -> mm.Overhead:
+    """Descrambled overhead of a frame whose first OH_FRAME_BITS bits are given."""
+    n = np.arange(mm.OH_W)
+    bits = np.asarray(frame_bits)[mm.HDR_W + (n // mm.SD_K) * mm.SD_N + n % mm.SD_K]
+    return mm.overhead_unpack(bits ^ mm.scrambler(mm.SD_MODE)[:mm.OH_W])
+
+
+class SdTransmitter:
+    """Frames of one SD transmit chain from a reset. Each frame carries the next client words
+    in the order the client handed them over."""
+
+    def __init__(self, words: np.ndarray, user: int = 0) -> None:
+        self.chain = mm.Transmitter()
+        self.words = np.asarray(words, dtype=np.uint8).reshape(-1, mm.CLIENT_W)
+        self.user = user
+        self.placed = 0  # client words carried by the frames built so far
+        self.frames = 0
+
+    def frame(self, count: int, remote_defect: int = 0, remote_uncorrectable: int = 0) -> mm.Frame:
+        if self.placed + count > len(self.words):
+            raise ValueError(f"frame {self.frames} carries {count} words, "
+                             f"{len(self.words) - self.placed} are left")
+        words = self.words[self.placed:self.placed + count]
+        fr = self.chain.frame(mm.SD_MODE, count, words, user=self.user,
+                              remote_defect=remote_defect,
+                              remote_uncorrectable=remote_uncorrectable)
+        self.placed += count
+        self.frames += 1
+        return fr
+
+
 # TEST VECTORS
 def vector_blocks(count: int, seed: int) -> list[tuple[np.ndarray, np.ndarray]]:
     """Input and expected beats per block. Block 1 is all ones, block 3 has only its last
