@@ -158,6 +158,17 @@ module tb_msn_fec_sd
       .i_rx_tuser  (o_rx_tuser)
   );
 
+  msn_tb_sd_tx_dump tx_dump (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_line_data (o_tx_line_data),
+      .i_line_valid(o_tx_line_valid),
+      .i_line_ready(i_tx_line_ready),
+      .i_tdata     (i_tx_tdata),
+      .i_tvalid    (i_tx_tvalid),
+      .i_tready    (o_tx_tready)
+  );
+
   // TEST SETTINGS
   string test_name;
   string dump_dir;

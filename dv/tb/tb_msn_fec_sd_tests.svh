@@ -490,6 +490,17 @@ task automatic wait_word_delivered(longint index, longint limit);
   end
 endtask
 
+// The transmit line after the release goes to the model with the client word that the test
+// offered first, and the cycle after the release in which it was taken when the test knows it.
+// No TX_COMMIT follows the reset, so every frame carries the reset value of TX_OH_USER.
+task automatic tx_dump_finish(longint word, int taken_cycle);
+  tx_dump.note("first_word", $sformatf("%0d", word));
+  if (taken_cycle != 0) tx_dump.note("first_word_cycle", $sformatf("%0d", taken_cycle));
+  tx_dump.note("user", "0");
+  tx_dump.note("clean_line", $sformatf("%0d", !noisy));
+  tx_dump.finish();
+endtask
+
 // TEST: SD_RST_POR
 // i_rst_n in mid-traffic on a noiseless loopback. The first cycle after the release carries the
 // setup phase of an APB read, and the second its access phase and a client word. The receiver
@@ -513,6 +524,8 @@ task automatic test_rst_por();
     begin
       bit setup;
       wait (!i_rst_n);
+      @(negedge i_clk);
+      tx_dump.start({dump_dir, "/after_rst"});
       wait (i_rst_n);
       @(posedge i_clk);
       setup = i_psel && !i_penable;
@@ -524,6 +537,7 @@ task automatic test_rst_por();
   expect_first_cycle("i_rst_n", 1'b0);
 
   wait_rx_sync(frames_to_cycles(6.0) + 2000);
+  tx_dump.note("rx_sync_cycle", $sformatf("%0d", tx_dump.cycle));
   wait_word_delivered(first_word + SD_SLOTS, frames_to_cycles(8.0));
   wait_word_delivered(first_word + DELIVERED_WORDS, frames_to_cycles(12.0));
   first_delivered = first_word + SD_SLOTS;
@@ -541,6 +555,7 @@ task automatic test_rst_por();
   snapshot();
   expect_counter(CNT_LOF, 0);
   expect_counter(CNT_UNCORR, 0);
+  tx_dump_finish(first_word, 0);
   result("first_cycle_tready", $sformatf("%0d", first_ready));
   result("hunt_frame_words", $sformatf("%0d", first_delivered - first_word));
 endtask
@@ -581,6 +596,7 @@ task automatic test_rst_pulse();
     begin
       @(negedge i_clk);
       rx_dump.restart("after_rst");
+      tx_dump.start({dump_dir, "/after_rst"});
       counter_base.delete();
       ctrl_value = '0;
       client.clear_counts();
@@ -618,6 +634,7 @@ task automatic test_rst_pulse();
 
   // relock on the new chain
   wait_rx_sync(frames_to_cycles(6.0) + 2000);
+  tx_dump.note("rx_sync_cycle", $sformatf("%0d", tx_dump.cycle));
   run_frames(real'(frames));
 
   // The ingress FIFO is full, and 512 words take about ten frames at 55 slots a frame.
@@ -638,6 +655,7 @@ task automatic test_rst_pulse();
   result("pulse_client_cycle", $sformatf("%0d", client_cycle));
   result("pulse_apb_cycle", $sformatf("%0d", apb_cycle));
   result("first_word_received", $sformatf("%0d", sink.arrival_edge(index) >= 0));
+  tx_dump_finish(index, client_cycle);
 endtask
 
 // TEST: SD_TX_SRST
