@@ -106,13 +106,14 @@ Tests
   ``PRBS_CHK_EN``, because the specification ties it to a frame boundary.
 * ``sd_tx_srst`` does not check that the word of the first cycle after the
   reset arrives, because the looped-back receiver loses the first frames.
-* ``sd_rst_pulse`` checks that the client word of the first cycle after the
-  release is taken, but not its data, because it travels in the hunt frame
-  of the looped-back receiver and the SD testbench checks only the heads of
-  transmit frames. ``rst_pulse`` checks it on the line (``check_tx.py``).
-* ``sd_rst_por`` does not check the words of the first frame after the
-  release of ``i_rst_n``, because that frame is the hunt frame of the
-  looped-back receiver and never reaches the client.
+* ``sd_rst_pulse`` and ``sd_rst_por`` check the client words of the first
+  frames after the release of ``i_rst_n`` on the transmit line only
+  (``check_sd_tx.py``), because the looped-back receiver is hunting and
+  never delivers them.
+* ``check_sd_tx.py`` takes the payload count and ``remote_defect`` of each
+  frame from the line and checks them against rules only (test plan, SD top
+  level), because the model follows neither the fill of the ingress FIFO nor
+  the cycle in which the receiver reaches sync.
 * The crossing drop after a chain restart is reached at one timing only, in
   ``rx_mode_split_noisy``, because only a gap inside a header reaches it.
 * A neighbour-pair flag cleared in error is caught only by the output

@@ -615,6 +615,32 @@ pattern that paces the receive line, and ``check_sd.py`` runs the SD receive
 model (``msn_sd_rx_model.py``) on the dumped soft line and compares words,
 ``o_rx_tuser`` and the counters.
 
+The receiver loses the first frames after a release of ``i_rst_n``, so the
+reset tests also check the transmit line. ``sd_rst_pulse`` and ``sd_rst_por``
+record every line word that moves and every client word taken from the
+release on (``msn_tb_sd_tx_dump``), with cycle 1 being the first cycle after
+the release. ``check_sd_tx.py`` compares every frame bit for bit with the
+frame that ``SdTransmitter`` of ``msn_sd_model.py`` builds from those client
+words in order, and a partial last frame as far as it goes. The model gives
+the header, BIP-8, ``config_echo``, the user field (its reset value, because
+no commit follows the reset), ``remote_uncorrectable`` (0 on the noiseless
+line), every payload and stuff bit and the row and column parity. Two fields
+are taken from the line, because they depend on timing that the model does
+not follow:
+
+* the payload count, whose three copies must agree, at most 55;
+* ``remote_defect``, which must be 1 in the first frame, fall at most once,
+  and be 0 in every frame that reaches the line more than 381 cycles after
+  the testbench reads ``STATUS`` in sync.
+
+The check also wants the first word taken to be the one the test offered
+first after the release, in the cycle the test recorded, whole in a compared
+frame. No word may reach the line in or before the cycle in which it was
+taken, none may be lost or duplicated, at most 567 (the ingress FIFO and one
+frame) may remain in flight besides the words of a last frame cut before its
+overhead, and galois must find every row and column of every complete block
+a codeword.
+
 Every counter of the specification is compared at the end of a checked run.
 The receive counters come from the model. ``CNT_PRBS_ERR`` comes from a PRBS31
 checker model run over the model's client words when the checker was enabled
@@ -681,11 +707,15 @@ exceptions).
    * - ``sd_rst_por``
      - ``i_rst_n`` in mid-traffic, an APB setup phase in the first cycle after
        it and the access phase and a client word in the second, relock, and
-       every word from the lock frame on in order
+       every word from the lock frame on in order. Every transmit frame after
+       the release against the model (``check_sd_tx.py``), the hunt frame and
+       the word of the second cycle included
    * - ``sd_rst_pulse``
      - ``i_rst_n`` low in exactly one cycle in mid-traffic with the client
        always valid, checked as ``rst_pulse``. The relock and everything after
-       it bit for bit with the model
+       it bit for bit with the model, and every transmit frame after the
+       release against the model (``check_sd_tx.py``), with the word of the
+       first cycle after the release in it
    * - ``sd_tx_srst``
      - a TX soft reset in mid-traffic, an APB access and a client word in the
        first cycle after it, loss, relock and the words after it in order
