@@ -389,12 +389,15 @@ gls-netlists:
 	$(MAKE) -C syn gls-netlists BUILD_SD=0 GLS_TOP_OUT=$(abspath $(GLS_BUILD))/hd
 	$(MAKE) -C syn gls-netlists BUILD_SD=1 GLS_TOP_OUT=$(abspath $(GLS_BUILD))/sd
 
+# The netlist tests are picked from every list of a build, as in make regress.
 gls-top-hd: $(GLS_BUILD)/hd/Vtb_msn_fec_hd $(BUILD)/cases/done
-	$(PYTHON) dv/run_tests.py dv/tests/tests.txt --sim $< --build $(GLS_BUILD)/hd/run --cases $(BUILD)/cases \
+	cat $(HD_REGRESS_TESTS) > $(GLS_BUILD)/hd/tests.txt
+	$(PYTHON) dv/run_tests.py $(GLS_BUILD)/hd/tests.txt --sim $< --build $(GLS_BUILD)/hd/run --cases $(BUILD)/cases \
 	  --jobs 1 --only $(GLS_HD_TEST)
 
 gls-top-sd: $(GLS_BUILD)/sd/Vtb_msn_fec_sd
-	$(PYTHON) dv/run_tests.py dv/tests/tests_sd.txt --sim $< --build $(GLS_BUILD)/sd/run --jobs 1 \
+	cat $(SD_REGRESS_TESTS) > $(GLS_BUILD)/sd/tests.txt
+	$(PYTHON) dv/run_tests.py $(GLS_BUILD)/sd/tests.txt --sim $< --build $(GLS_BUILD)/sd/run --jobs 1 \
 	  --only $(GLS_SD_TEST)
 
 # Each netlist is verilated alone into a library, because Verilator takes about 20 kB per cell and a

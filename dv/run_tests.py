@@ -97,6 +97,10 @@ def main():
     args = parser.parse_args()
 
     tests = [test for test in load_tests(args.tests) if not args.only or test[0] in args.only]
+    missing = sorted(set(args.only or []) - {test[0] for test in tests})
+    if missing:
+        print(f"tests not in {args.tests}: {' '.join(missing)}")
+        sys.exit(1)
     if not tests:
         print("no test selected")
         sys.exit(1)
