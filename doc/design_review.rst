@@ -279,7 +279,7 @@ any test that fails.
        word that ends the header), and the scheduler holds block 0 of a
        period opened by a frame start until that frame's decision. The old
        window ends at c(n) + D_P, or at the decision when that comes later
-       than three cycles before c(n) + D_P. The assertion now checks that no
+       than three cycles before c(n) + D_P. The assertion checks that no
        output has started since the frame start.
      - ``tb_msn_rx_deframer`` checks the decision cycle of 2,199 headers,
        with and without line gaps. ``tb_msn_hd_scheduler`` (scenario
@@ -436,8 +436,9 @@ any test that fails.
        counter outputs are timed end to end.
      - ``tx_*``, ``rx_srst``, ``rx_rate_*`` and the SD rate, transmit reset
        and commit tests, and ``make formal`` (beat slice). ``make synth
-       BUILD_SD=1 UNITS=msn_fec_sd`` finds no failing path, with 978 ps on
-       the worst path between units (``o_pop`` into the ingress queue). The
+       BUILD_SD=1 UNITS=msn_fec_sd`` found no failing path in a run that left
+       the block reset out of timing, with 978 ps on the worst path between
+       units (``o_pop`` into the ingress queue). The
        HD top (``make synth UNITS=msn_fec_hd``) has not been timed yet, so the
        paths between HD units are timed only with the 30% port budgets
        (known issues, Synthesis, layout and netlists).

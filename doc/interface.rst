@@ -165,8 +165,8 @@ Resets
 ``i_rst_n`` resets the whole block, including the registers and counters. One
 cycle low resets the block. The block registers ``i_rst_n`` in front of each
 unit, so its logic is reset from the cycle after ``i_rst_n`` is first low
-through the cycle after it returns high. A receive line word in the first cycle
-after the release is ignored.
+through the first cycle after the release. A receive line word in that cycle
+is ignored.
 
 ``o_tx_tready``, ``o_tx_line_valid``, ``o_rx_tvalid``, ``o_pready``,
 ``o_pslverr`` and ``o_irq`` are low while ``i_rst_n`` is low and in the first
@@ -200,8 +200,8 @@ move in the cycle after the write. Underrun counting starts again with the
 first word after the release. After ``i_rst_n`` or ``CTRL.TX_SRST`` is
 released, the transmitter starts a new chain: the first frame has multiframe
 index 0 and the chain-start flag. ``o_tx_tready`` can be high in the first
-cycle after the release of ``CTRL.TX_SRST`` and in the second cycle after the
-release of ``i_rst_n``, and the word taken then is carried like any other.
+cycle after the release of ``CTRL.TX_SRST``. The first word taken after either
+release is carried like any other.
 After ``CTRL.RX_SRST`` is released, the receiver hunts from the next valid line
 word. The HD engine array, syndrome store and window follow ``CTRL.RX_SRST``
 one cycle late from registers of their own, which is not seen at the ports,
@@ -1727,5 +1727,4 @@ Where a software access and a hardware update meet:
        which the reset takes effect
 
 Counters are 64 bits, count from ``i_rst_n``, wrap at 2^64 and are not
-cleared by the soft resets. Counters that the built units do not drive yet
-read 0.
+cleared by the soft resets.

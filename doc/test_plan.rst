@@ -20,9 +20,10 @@ the rest of the decoder error rates on the same build, outside CI.
 
 The block takes a reset of any length, down to one cycle. Concurrent
 assertions are disabled only in the cycles in which their reset is asserted,
-so an assertion that reads earlier cycles (``$past``, ``$stable``, ``$rose``,
-``$fell``) also requires each cycle it reads to be out of reset. Otherwise a
-one-cycle reset would compare state from before the reset with reset values.
+so an assertion that reads the state of earlier cycles (``$past``,
+``$stable``, ``$rose``, ``$fell``) also requires each cycle it reads to be out
+of reset. Otherwise a one-cycle reset would compare state from before the
+reset with reset values.
 
 In ``make test`` the HD top-level testbench needs about 2.6 GB and about
 ten minutes of Verilator time on one core to build, before its C++ compile.
@@ -170,7 +171,9 @@ Top-level tests
 
 The tests are listed in ``dv/tests/tests.txt``, which CI runs, and in
 ``dv/tests/tests_regress.txt``, which only ``make regress`` runs. Transmit
-tests are checked after the run by ``check_tx.py``.
+tests are checked after the run by ``check_tx.py``. Both top-level
+testbenches assert the port rule of a block reset (interface specification,
+Ports, Resets) in every test.
 
 .. list-table::
    :header-rows: 1
@@ -284,12 +287,10 @@ tests are checked after the run by ``check_tx.py``.
        m = 256, t = 2 loopback at W = 7, with the client always valid and the
        line always ready. An APB write has its setup phase in the reset
        cycle, so its access phase and a client word are both attempted in the
-       first cycle after the release. Each must complete in that cycle or the
-       next, and ``o_tx_tready``, ``o_tx_line_valid``, ``o_rx_tvalid`` and
-       ``o_pready`` must be low in the reset cycle and the one after it. The
-       new chain runs in the reset mode (m = 512, t = 2), and its relock,
-       words, ``o_rx_tuser`` and counters are checked against the decoder
-       model from the dump taken at the release
+       first cycle after the release. Both must complete in the second cycle
+       after the release. The new chain runs in the reset mode (m = 512,
+       t = 2), and its relock, words, ``o_rx_tuser`` and counters are checked
+       against the decoder model from the dump taken at the release
 
 Decoder tests
 -------------
@@ -714,8 +715,8 @@ exceptions).
      - ``i_rst_n`` low in exactly one cycle in mid-traffic with the client
        always valid, checked as ``rst_pulse``. The relock and everything after
        it bit for bit with the model, and every transmit frame after the
-       release against the model (``check_sd_tx.py``), with the word of the
-       first cycle after the release in it
+       release against the model (``check_sd_tx.py``), with the word offered
+       in the first cycle after the release in it
    * - ``sd_tx_srst``
      - a TX soft reset in mid-traffic, an APB access and a client word in the
        first cycle after it, loss, relock and the words after it in order
@@ -806,22 +807,21 @@ CI and regression
 -----------------
 
 ``make test`` runs the top-level tests of the two CI lists,
-``dv/tests/tests.txt`` (50 HD tests) and ``dv/tests/tests_sd.txt`` (11 SD
+``dv/tests/tests.txt`` (52 HD tests) and ``dv/tests/tests_sd.txt`` (12 SD
 tests). ``make regress`` runs every top-level test of both builds outside CI:
-the CI lists, ``dv/tests/tests_regress.txt`` (76 HD tests),
+the CI lists, ``dv/tests/tests_regress.txt`` (79 HD tests),
 ``dv/tests/tests_dec_full.txt`` (30 HD tests) and
-``dv/tests/tests_sd_regress.txt`` (37 SD tests). It uses the testbench builds
+``dv/tests/tests_sd_regress.txt`` (38 SD tests). It uses the testbench builds
 of ``make test`` and the same checks through ``dv/run_tests.py``, and it fails
 on any failure that ``dv/tests/known_failures.txt`` does not list. The lists of
 a build are joined into one run, so the longest tests of all of them start
-first. The tests of ``tests_regress.txt`` and ``tests_sd_regress.txt`` came
-from the CI lists unchanged, with the same names, plusargs and checks.
+first.
 
 ``.ci/run`` must pass in 90 minutes on a machine with two cores and in
 about 30 minutes on eight, with the builds, lint, elaboration, unit
 testbenches, model tests, mutants and proofs included. The split brings the
-top-level part down to 2,022 s of HD and 554 s of SD simulation, against
-12,390 s and 3,329 s for every test. These are sums of the seconds of each
+top-level part down to 2,100 s of HD and 589 s of SD simulation, against
+12,566 s and 3,397 s for every test. These are sums of the seconds of each
 test with its checks, run five at a time on an 8-core machine, and
 ``dv/tests/durations.txt`` keeps the seconds of every test.
 
@@ -837,7 +837,9 @@ two-core budget is not met, and the whole run was not timed under
 ``taskset -c 0,1`` on this tree (known issues). The coverage report of that
 run gave 2,653 of 2,658 lines (99.8%), 1,131 of 1,139 branches (99.3%) and
 every cover point over 86 runs, and the mutants 47 killed, 7 proved
-equivalent and M45 waived.
+equivalent and M45 waived. That run had the present RTL, but
+``sd_rst_por`` and ``sd_rst_pulse`` did not yet check the transmit line
+(``check_sd_tx.py``).
 
 We chose the CI lists by these rules:
 
@@ -992,10 +994,13 @@ CI tests that run it.
    * - SD overrun
      - ``sd_overrun``, ``sd_overrun_long``
 
-We checked the coverage of the CI lists on the databases of the regression.
-The merge of the unit runs with the runs of the CI lists gives the same
-figures as the merge with every top-level test, file by file. In CI the same
-databases come from ``make test``, whose report merges exactly these runs.
+We checked the coverage of the CI lists on the databases of the last full
+``make regress``. It ran before both tops registered ``i_rst_n``, on lists
+without ``rst_pulse``, ``sd_rst_pulse``, ``sd_rst_pulse_s2`` and the four
+``rx_restart_*`` tests. There the merge of the unit runs with the runs of the
+CI lists gave the same figures as the merge with every top-level test, file by
+file. In CI the same databases come from ``make test``, whose report merges
+exactly these runs.
 
 .. list-table::
    :header-rows: 1
@@ -1014,9 +1019,10 @@ databases come from ``make test``, whose report merges exactly these runs.
      - 1,131 of 1,139 (99.3%)
      - 52 of 52
 
-We ran every test of the lists of ``make regress`` on the coverage builds of
-``make test``, five at a time on an 8-core machine. The
-builds took 15 minutes, the HD tests 41 minutes and the SD tests 11 minutes.
+That regression ran every test of its lists on the coverage builds of
+``make test``, five at a time on an 8-core machine. The builds took 15
+minutes, the HD tests 41 minutes and the SD tests 11 minutes. The seven tests
+listed since are not in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -1717,6 +1723,10 @@ Test                Build  Result  What was compared                            
 ``sd_dec_4p35``     SD     pass    5,512 client words, tuser, counters, latency         ``make gls``
 ==================  =====  ======  ===================================================  ==============
 
+These results and the unit reset check below come from a ``make gls`` run
+on an earlier scheduler, before both tops registered ``i_rst_n`` (known
+issues).
+
 The unit reset check passed on all 13 HD and all 16 SD netlists of these
 lists. The first ``make gls`` after synthesis takes about an hour per build,
 most of it verilating the netlists one at a time, and its largest process is
@@ -1730,5 +1740,5 @@ Register header
 ``make regs-header`` compiles ``sw/msn_fec_regs.h`` with the system C
 compiler and compares every address, field, reset value, interrupt bit and
 counter index with the constants of ``msn_pkg`` and ``msn_regs`` and with the
-register tables of ``doc/interface.rst``. A missing or extra register, field
-or macro fails.
+register tables of the interface specification. A missing or extra register,
+field or macro fails.
