@@ -144,9 +144,15 @@ macros of the SD build, whose pin loads ABC does not see when it sizes their
 drivers, so these three are also timed after OpenROAD ``repair_design``
 (``repaired.rpt``). The repair found slew
 violations on 64 nets of the buffers, 16 of the output unit and 83 of the
-decoder, and inserted no buffer. It resized 6 cells of the decoder, which
-then meets by 498 ps on the same path (6,235,145 cells). The other figures
-after repair equal those below. Every SD unit meets 450 MHz before placement.
+decoder, and inserted no buffer. It resized 6 cells of the decoder. The
+input buffer that the repair gives ``i_rst_n`` adds 103 ps, so after repair
+the decoder's worst path starts at ``i_rst_n`` (before repair it meets by
+567 ps from ``i_srst``). The rows give the figures after repair. Every SD
+unit meets 450 MHz before placement with the block reset timed. The rows come
+from one run of ``make synth BUILD_SD=1 UNITS=msn_fec_sd``, which took
+94 minutes and at most 3.7 GB. The units that the SD top shares with the HD
+build, synthesized at SD parameters in the same run, meet 450 MHz by 377 ps
+(the ingress) or more.
 
 ========================  ========================================================================  =========  =======  ======  ================  =======================================  ======  =========================  ==========================================================================
 Unit                      Black boxes                                                               Cells      Flops    Macros  Worst slack (ps)  Worst path                               Levels  Register to register (ps)  Make target
@@ -157,9 +163,9 @@ Unit                      Black boxes                                           
 ``msn_sd_eng_metric``     none                                                                      42,552     861      0       810               ``i_lrp`` to ``term_undo_r``             17      1,367                      the same
 ``msn_sd_eng_extrinsic``  none                                                                      172,316    8,576    0       794               ``i_lrp`` to ``mask_r``                  16      1,385                      the same
 ``msn_sd_engine``         the five stages, ``msn_sd_eng_algebra`` (model)                           340,151    31,343   0       667               ``i_half`` to ``soft_r``                 18      938                        the same
-``msn_sd_dec_buffers``    none                                                                      644,953    39,822   512     1,259             ``i_write_ext`` to macro write data      6       1,468                      ``make synth UNITS="msn_sd_dec_output msn_sd_dec_buffers msn_sd_decoder"``
+``msn_sd_dec_buffers``    none                                                                      644,953    39,822   512     1,227             ``i_rst_n`` to a macro read enable       3       1,468                      ``make synth UNITS="msn_sd_dec_output msn_sd_dec_buffers msn_sd_decoder"``
 ``msn_sd_dec_output``     none                                                                      139,975    11,739   128     844               ``i_decision`` to ``u_check.row_bad_r``  14      1,156                      the same
-``msn_sd_decoder``        ``msn_sd_engine`` (model), ``msn_sd_dec_buffers``, ``msn_sd_dec_output``  6,228,951  553,534  640     567               ``i_srst`` to ``o_lof_frame``            9       1,143                      ``make synth BUILD_SD=1 UNITS=msn_fec_sd``
+``msn_sd_decoder``        ``msn_sd_engine`` (model), ``msn_sd_dec_buffers``, ``msn_sd_dec_output``  6,235,145  553,534  640     474               ``i_rst_n`` to ``o_lof_frame``           9       1,143                      ``make synth BUILD_SD=1 UNITS=msn_fec_sd``
 ``msn_sd_encoder``        none                                                                      104,618    17,031   0       847               ``i_srst`` to ``o_beat_ready``           2       1,624                      ``make synth BUILD_SD=1 UNITS=msn_fec_sd``
 ========================  ========================================================================  =========  =======  ======  ================  =======================================  ======  =========================  ==========================================================================
 
@@ -182,16 +188,17 @@ a combinational arc for every input that reaches an output
 are written only in the models of the small units, so hold between units is
 left to layout.
 
-==============  ============  =======  ======  ================  ================================================  ====================================================================  ==========================================
-Top             Cells         Flops    Macros  Worst slack (ps)  Worst path                                        Worst path between units (ps)                                         Make target
-==============  ============  =======  ======  ================  ================================================  ====================================================================  ==========================================
-``msn_fec_sd``  7,153,101     679,684  738     516               ``i_paddr`` through ``msn_regs`` to ``o_prdata``  978, frame builder register through ``o_pop`` into the ingress queue  ``make synth BUILD_SD=1 UNITS=msn_fec_sd``
-``msn_fec_hd``  not finished                                                                                                                                                             ``make synth UNITS=msn_fec_hd``
-==============  ============  =======  ======  ================  ================================================  ====================================================================  ==========================================
+==============  ============  =======  ======  ================  ==================================================  ====================================================================  ==========================================
+Top             Cells         Flops    Macros  Worst slack (ps)  Worst path                                          Worst path between units (ps)                                         Make target
+==============  ============  =======  ======  ================  ==================================================  ====================================================================  ==========================================
+``msn_fec_sd``  7,153,064     679,697  738     513               ``i_paddr`` through ``msn_regs`` to ``o_pslverr``   978, frame builder register through ``o_pop`` into the ingress queue  ``make synth BUILD_SD=1 UNITS=msn_fec_sd``
+``msn_fec_hd``  not finished                                                                                                                                                               ``make synth UNITS=msn_fec_hd``
+==============  ============  =======  ======  ================  ==================================================  ====================================================================  ==========================================
 
-The SD top row comes from a run before the top registered the block reset,
-with the reset left out of timing, and has not been run again. The HD top has
-no timing figure. Its run needs the netlists and models of the
+In the SD top the block reset meets by 1,538 ps from ``i_rst_n`` to the 13
+copy registers and by 1,406 ps or more from each copy into its unit (the
+decoder's). The port gate of ``o_irq`` is its worst path from ``i_rst_n``
+(861 ps). The HD top has no timing figure. Its run needs the netlists and models of the
 window, the scheduler and the decoder first, and it has not finished, so the
 paths between HD units are timed only against the 30% port budget of each
 unit (known issues, Synthesis, layout and netlists).
@@ -230,16 +237,15 @@ and BC) are 0 or more, the router reports no violation, every signal net
 with two or more pins has a routed wire in ``6_final.odb``, and the flow
 exited without an error. Otherwise its line in ``pnr.rpt`` carries
 ``FAILED`` with the reasons, still with every figure, and ``make pnr``
-fails.
+fails. ``make pnr`` lays out and reports every block of ``BLOCKS`` before it
+fails on any of them.
 
 Detailed routing runs on ``PNR_CORES`` threads (2 by default), because its
-memory grows with the thread count. The HD engine peaked at 7.9 GB on eight
-threads, the SD select stage at 10.2 GB on four, and the performance monitor
-at 4.96 GB on two. Every row below comes from the present config and SDC.
-The register block, performance monitor, scheduler, algebra stage and window
-bank were laid out again with the present gate and pass it with no unrouted
-net. The band row and the select stage were read by the earlier report, which
-did not count unrouted nets.
+memory grows with the thread count. On two threads the SD select stage
+peaked at 9.3 GB and took 94 minutes, the band row 7.1 GB and 58 minutes, and
+the performance monitor 4.96 GB. The HD engine peaked at 7.9 GB on eight
+threads. Every row below comes from the present config and SDC, and the seven
+routed blocks pass the gate with no unrouted net.
 
 ==========================  ==================  ========  ==============  =======================  ======================  =====================  ==========================================
 Block                       Cells               Core use  Last step       Setup slack WC, BC (ps)  Hold slack WC, BC (ps)  Router DRC violations  Make target
@@ -295,7 +301,7 @@ the shared units are not laid out either.
 Unit                       Cells                  Laid out in its place
 =========================  =====================  =============================================================================================
 ``msn_fec_hd``             not synthesized whole  none
-``msn_fec_sd``             7,153,101              none
+``msn_fec_sd``             7,153,064              none
 ``msn_hd_syndrome_store``  6,675,221              none
 ``msn_hd_synd_group``      667,427                ``msn_hd_synd_group_e1``
 ``msn_hd_synd_commit``     544,692                none

@@ -22,9 +22,6 @@ Synthesis, layout and netlists
   because detailed routing with the present SDC has not ended (HD engine,
   SD syndrome stage, store index unit), needs about 10 GB (SD metric stage),
   or floorplan setup repair from -413 ps has not ended (conflict record).
-* The band row and the SD select stage have not been laid out again since
-  ``make pnr`` counts unrouted nets, because the select stage alone takes
-  about 1.5 hours and 10 GB, more than the time left for layout.
 * The store index unit is laid out as the store group at E = 1, because the
   group has no module for one index unit. Its parity trees take one engine.
 * The layout SDC puts 100 ps of parent clock latency in each minimum input
