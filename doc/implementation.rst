@@ -81,10 +81,11 @@ group and the store shell are cut into slices before ABC maps them
 minutes to about an hour each and up to 6 GB. The whole store takes 2 hours
 4 minutes with its group.
 
-The rows of this section and of the SD units come from runs in which the
-block reset was left out of timing, and these units have not been synthesized
-again since it is timed. Their logic has not changed since, so their other
-figures stand, but their reset paths are not timed (known issues).
+The conflict record and engine array rows come from a run with the block
+reset timed (``make synth UNITS=msn_hd_engine_array``, 31 minutes, 6.1 GB),
+in which the array's worst path from ``i_rst_n`` meets by 1,278 ps. The
+store and window rows come from runs that left the block reset out of timing
+(known issues).
 
 ==========================  ======================================================================  =========  =======  ======  ================  =====================================================================================================================  ===========================================================================
 Unit                        Black boxes                                                             Cells      Flops    Macros  Worst slack (ps)  Worst path                                                                                                             Make target

@@ -123,7 +123,9 @@ ALL_UNITS := $(sort $(UNITS) $(TOP_UNITS) $(ALL_BOXES))
 # the cells that drive them. Each one is also repaired by OpenROAD repair_design without
 # placement and timed again, and repaired.rpt gives its figures after repair.
 REPAIR_UNITS := msn_sd_dec_buffers msn_sd_dec_output msn_sd_decoder msn_hd_window_plane \
-  msn_hd_window_band msn_hd_window msn_hd_synd_group msn_hd_syndrome_store
+  msn_hd_window_band msn_hd_window msn_hd_synd_group msn_hd_syndrome_store msn_hd_decoder
+# The HD decoder drives i_rst_n of the engine array model, 68 pins and about 300 fF, which ABC
+# does not see either.
 # The window plane drives each clear and write address bit to all 1,024 bank models from one
 # cell, and resizing alone cannot fix such a net, so the window units are also buffered.
 $(foreach unit,msn_hd_window_plane msn_hd_window_band msn_hd_window, \
