@@ -10,11 +10,14 @@ Synthesis, layout and netlists
 
 * The HD top is not timed, because ``make synth UNITS=msn_fec_hd`` has not
   finished, so paths between HD units are checked only against 30% budgets.
-* The block reset is not timed in the large units (syndrome store, engine
-  array, window, SD decoder, buffers, output unit, engine and encoder) or in
-  the SD top, because their runs take hours each and have not been repeated
-  since ``make synth`` times the reset. Their rows come from runs that left it
-  out.
+* The block reset is not timed in the syndrome store and the window, and
+  their rows come from runs that left it out, because the store takes about
+  two hours and the window about an hour, and they have not been run with it.
+* ``make synth`` gives unit inputs no driving cell, so the load of a black box
+  pin on a unit input counts only in the parent's run. The engine array's
+  ``i_rst_n`` has 68 pins (about 300 fF), and from a ``DFFHQNx1`` it would
+  miss by 1,166 ps. Its parent, the HD decoder, is repaired before it is
+  timed, like the SD decoder, but it has not been run.
 * The tops and the units above about 60,000 cells are not laid out, because
   a layout on the 24 GB build machine holds no more. The receive latency
   unit, the PRBS checker and the SD shared units are not in the layout list.
@@ -32,8 +35,6 @@ Synthesis, layout and netlists
 * Before layout, hold is not reported at unit inputs (one path delay limit,
   because OpenSTA does not finish with a delay per port) or timed between a
   decoder and its neighbours (port models have no hold arcs).
-* The repair of the SD block buffers has not been run again since the input
-  budget took its present form.
 * The HD window holds 7.08 Mbit of SRAM for 2 Mbit of blocks, because exact
   correction counts and one-cycle commits need nine slots kept three times.
 * The flip planes use 28% and the SD buffers 35% of each macro, because
