@@ -15,8 +15,9 @@ Synthesis, layout and netlists
   two hours and the window about an hour, and they have not been run with it.
 * ``make synth`` gives unit inputs no driving cell, so the load of a black box
   pin on a unit input counts only in the parent's run. The engine array's
-  ``i_rst_n`` has 68 pins (about 300 fF), and from a ``DFFHQNx1`` it would
-  miss by 1,166 ps. Its parent, the HD decoder, is repaired before it is
+  ``i_rst_n`` has 68 pins (about 300 fF). Timed by hand in OpenSTA with a
+  ``DFFHQNx1`` as its driver, outside ``make synth``, it misses by 1,166 ps.
+  Its parent, the HD decoder, is repaired before it is
   timed, like the SD decoder, but it has not been run.
 * The tops and the units above about 60,000 cells are not laid out, because
   a layout on the 24 GB build machine holds no more. The receive latency
