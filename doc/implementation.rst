@@ -81,11 +81,11 @@ group and the store shell are cut into slices before ABC maps them
 minutes to about an hour each and up to 6 GB. The whole store takes 2 hours
 4 minutes with its group.
 
-The conflict record and engine array rows come from a run with the block
-reset timed (``make synth UNITS=msn_hd_engine_array``, 31 minutes, 6.1 GB),
-in which the array's worst path from ``i_rst_n`` meets by 1,278 ps. The
-store and window rows come from runs that left the block reset out of timing
-(known issues).
+The conflict record, engine array and window rows come from runs with the
+block reset timed, ``make synth UNITS=msn_hd_engine_array`` (31 minutes,
+6.1 GB) and ``make synth UNITS=msn_hd_window`` (47 minutes). The array's
+worst path from ``i_rst_n`` meets by 1,278 ps. The store rows come from a run
+that left the block reset out of timing (known issues).
 
 ==========================  ======================================================================  =========  =======  ======  ================  =====================================================================================================================  ===========================================================================
 Unit                        Black boxes                                                             Cells      Flops    Macros  Worst slack (ps)  Worst path                                                                                                             Make target
@@ -100,7 +100,7 @@ Unit                        Black boxes                                         
 ``msn_hd_window_band_row``  none                                                                    20,153     1,024    0       1,139             ``i_land_band`` to a band register, 10 levels (register to register 1,942)                                             the same
 ``msn_hd_window_band``      ``msn_hd_window_band_row`` (model)                                      1,290,293  65,594   0       675               ``i_release`` to ``o_col_fill_en``, 5 levels (register to register 1,573)                                              the same
 ``msn_hd_window_out``       none                                                                    290,540    13,023   0       885               ``row_r`` to ``o_release``, 13 levels (register to register 1,049)                                                     the same
-``msn_hd_window``           ``msn_hd_window_plane``, ``msn_hd_window_band``, ``msn_hd_window_out``  3,352,282  306,544  2,368   853               ``u_out/row_r`` to the fill read enable of a column plane bank, 30 levels (register to register)                       the same
+``msn_hd_window``           ``msn_hd_window_plane``, ``msn_hd_window_band``, ``msn_hd_window_out``  3,357,883  306,544  2,368   853               ``u_out/row_r`` to the fill read enable of a column plane bank, 30 levels (register to register)                       the same
 ==========================  ======================================================================  =========  =======  ======  ================  =====================================================================================================================  ===========================================================================
 
 * The conflict record is combinational and has no port budget, so its slack
@@ -130,7 +130,7 @@ Unit                        Black boxes                                         
   -pre_placement`` has buffered the nets into their 1,024 bank and 64 row
   models, and their rows give the figures after repair. Before repair the
   plane and the window miss by 13,781 ps and the band by 396 ps. The repair
-  inserts 9,447 buffers in a plane and 161,097 in the whole window.
+  inserts 9,447 buffers in a plane and 161,771 in the whole window.
 * The buffer trees of the store and the window will change once the banks
   and index units are placed.
 
@@ -307,7 +307,7 @@ Unit                       Cells                  Laid out in its place
 ``msn_hd_synd_group``      667,427                ``msn_hd_synd_group_e1``
 ``msn_hd_synd_commit``     544,692                none
 ``msn_hd_engine_array``    3,130,746              ``msn_hd_engine``, ``msn_hd_conflict_record``
-``msn_hd_window``          3,352,282              none
+``msn_hd_window``          3,357,883              none
 ``msn_hd_window_plane``    631,057                ``msn_hd_window_bank``
 ``msn_hd_window_band``     1,290,293              ``msn_hd_window_band_row``
 ``msn_hd_window_out``      290,540                none
