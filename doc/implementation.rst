@@ -362,19 +362,19 @@ is compile and simulation.
 Unit                        Build  Cells                Result                   Time (s)  Peak memory (MB)  Make target
 ==========================  =====  ===================  =======================  ========  ================  =======================
 ``msn_regs``                HD     3,470                pass                     1         53                ``make gls``
-``msn_perf_mon``            HD     10,245               pass                     4         121               ``make gls``
-``msn_tx_ingress``          HD     104,587              pass                     48        1,056             ``make gls``
-``msn_frame_builder``       HD     192,144              pass                     107       1,967             ``make gls``
+``msn_perf_mon``            HD     10,245               pass                     2         121               ``make gls``
+``msn_tx_ingress``          HD     104,587              pass                     20        1,056             ``make gls``
+``msn_frame_builder``       HD     192,144              pass                     56        1,968             ``make gls``
 ``msn_hd_encoder``          HD     815,789 (synthesis)  not run, too large                                   ``make gls``
-``msn_tx_gearbox``          HD     93,175               pass                     24        1,007             ``make gls``
-``msn_rx_aligner``          HD     123,592              pass                     36        1,218             ``make gls``
-``msn_rx_deframer``         HD     130,118              pass                     50        1,389             ``make gls``
-``msn_rx_egress``           HD     143,560              pass                     49        1,463             ``make gls``
-``msn_rx_latency``          HD     1,128                pass                     1         31                ``make gls``
-``msn_prbs_checker``        HD     11,839               pass                     4         159               ``make gls``
-``msn_hd_scheduler``        HD     6,470                pass                     2         84                ``make gls``
-``msn_hd_engine``           HD     25,591               pass                     10        274               ``make gls``
-``msn_hd_conflict_record``  HD     83,818               pass, no control output  40        856               ``make gls``
+``msn_tx_gearbox``          HD     93,175               pass                     17        1,007             ``make gls``
+``msn_rx_aligner``          HD     123,592              pass                     26        1,219             ``make gls``
+``msn_rx_deframer``         HD     130,118              pass                     23        1,389             ``make gls``
+``msn_rx_egress``           HD     143,560              pass                     29        1,463             ``make gls``
+``msn_rx_latency``          HD     1,128                pass                     0         31                ``make gls``
+``msn_prbs_checker``        HD     11,839               pass                     2         159               ``make gls``
+``msn_hd_scheduler``        HD     6,492                pass                     1         84                ``make gls``
+``msn_hd_engine``           HD     25,591               pass                     4         274               ``make gls``
+``msn_hd_conflict_record``  HD     83,818               pass, no control output  15        856               ``make gls``
 ``msn_hd_engine_array``     HD     3,130,746            not run, too large                                   ``make gls``
 ``msn_hd_synd_group``       HD     619,238              not run, too large                                   ``make gls``
 ``msn_hd_synd_commit``      HD     544,692              not run, too large                                   ``make gls``
@@ -383,25 +383,25 @@ Unit                        Build  Cells                Result                  
 ``msn_hd_window_band_row``  HD     20,153               pass, no control output  6         213               ``make gls``
 ``msn_hd_window_plane``     HD     622,634              not run, too large                                   ``make gls``
 ``msn_hd_window_band``      HD     1,290,115            not run, too large                                   ``make gls``
-``msn_regs``                SD     3,096                pass                     1         51                ``make gls``              
-``msn_perf_mon``            SD     10,245               pass                     3         121               ``make gls``              
-``msn_tx_ingress``          SD     104,587              pass                     40        1,056             ``make gls``              
-``msn_frame_builder``       SD     192,145              pass                     86        1,968             ``make gls``              
-``msn_sd_encoder``          SD     104,618              pass                     39        1,141             ``make gls``              
-``msn_tx_gearbox``          SD     71,234               pass                     18        767               ``make gls``              
-``msn_rx_aligner``          SD     40,171               pass                     13        444               ``make gls``              
-``msn_rx_deframer``         SD     263,811              pass                     129       2,763             ``make gls``              
-``msn_sd_eng_select``       SD     33,810               pass, no control output  9         375               ``make gls``              
-``msn_sd_eng_syndrome``     SD     6,228                pass, no control output  2         87                ``make gls``              
-``msn_sd_eng_algebra``      SD     1,715                pass, no control output  1         37                ``make gls``              
-``msn_sd_eng_metric``       SD     42,552               pass, no control output  17        466               ``make gls``              
-``msn_sd_eng_extrinsic``    SD     172,316              pass, no control output  70        1,727             ``make gls``              
+``msn_regs``                SD     3,096                pass                     0         51                ``make gls``
+``msn_perf_mon``            SD     10,245               pass                     1         121               ``make gls``
+``msn_tx_ingress``          SD     104,587              pass                     15        1,056             ``make gls``
+``msn_frame_builder``       SD     192,145              pass                     45        1,968             ``make gls``
+``msn_sd_encoder``          SD     104,618              pass                     16        1,141             ``make gls``
+``msn_tx_gearbox``          SD     71,234               pass                     9         767               ``make gls``
+``msn_rx_aligner``          SD     40,171               pass                     6         444               ``make gls``
+``msn_rx_deframer``         SD     263,811              pass                     49        2,763             ``make gls``
+``msn_sd_eng_select``       SD     33,810               pass, no control output  4         375               ``make gls``
+``msn_sd_eng_syndrome``     SD     6,228                pass, no control output  1         87                ``make gls``
+``msn_sd_eng_algebra``      SD     1,715                pass, no control output  0         37                ``make gls``
+``msn_sd_eng_metric``       SD     42,552               pass, no control output  6         466               ``make gls``
+``msn_sd_eng_extrinsic``    SD     172,316              pass, no control output  24        1,728             ``make gls``
 ``msn_sd_engine``           SD     340,151              not run, too large                                   ``make gls``              
 ``msn_sd_dec_buffers``      SD     645,465              not run, too large                                   ``make gls``              
 ``msn_sd_dec_output``       SD     140,103              pass                     64        1,545             ``make gls``              
-``msn_rx_egress``           SD     115,088              pass                     41        1,180             ``make gls``              
-``msn_rx_latency``          SD     1,143                pass                     1         31                ``make gls``              
-``msn_prbs_checker``        SD     11,839               pass                     4         159               ``make gls``              
+``msn_rx_egress``           SD     115,088              pass                     19        1,180             ``make gls``
+``msn_rx_latency``          SD     1,143                pass                     0         31                ``make gls``
+``msn_prbs_checker``        SD     11,839               pass                     2         159               ``make gls``
 ``msn_sd_decoder``          SD     6,229,591            not run, too large                                   ``make gls``              
 ==========================  =====  ===================  =======================  ========  ================  =======================
 
@@ -410,9 +410,10 @@ Unit                        Build  Cells                Result                  
 * The window output unit (290,540 cells in ``make synth``), the whole
   window, the HD decoder and both tops are larger than the limit and are
   not run. The HD encoder row gives its ``make synth`` count.
-* The rows come from a run before the scheduler's last two changes and
-  before the tops registered the block reset. The unit netlists other than the
-  scheduler's are unchanged since, and ``make gls`` has not been run again.
+* The rows of the 13 HD and 16 SD units of ``GLS_UNITS`` come from one run
+  of ``make gls`` on the present RTL. The window bank, band row and SD output
+  unit were checked in an earlier run, when their netlists were in the work
+  folder, and their RTL has changed since only in assertions.
 * One HD and one SD top-level test run with the smaller unit netlists in
   place of their RTL (test plan, Netlist test). The whole tops have not run
   as netlists.
