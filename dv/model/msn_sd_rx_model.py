@@ -123,11 +123,21 @@ class SdRxResult:
             out["uncorr"] += int(f.uncorrectable)
             out["rx_frames"] += 1
             out["rx_words"] += f.count
-            if before is not None and before.run == f.run and not before.header_error \
-                    and not f.header_error and f.overhead is not None:
+            if pairs(before, f):
                 out["bip_err"] += bin((f.overhead.bip8 ^ before.bip) & 0xFF).count("1")
             before = f
         return out
+
+
+def pairs(before: SdFrame | None, f: SdFrame) -> bool:
+    """Whether block f forms a pair with the block output before it, so its bip8 is compared."""
+    if before is None or before.run != f.run or before.header_error or f.header_error:
+        return False
+    if f.overhead is None or before.fields is None or f.fields is None:
+        return False
+    # A decoded chain_start stands even in a header whose index is not confirmed, because only
+    # the index is replaced by the prediction. A confirmed jump leaves the indices apart.
+    return not f.fields.chain_start and f.fields.mfi == (before.fields.mfi + 1) % mm.MFI_MOD
 
 
 # RECEIVER

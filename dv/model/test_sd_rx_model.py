@@ -297,6 +297,38 @@ def test_index_jump_counts_twice():
     assert [f.fields.mfi for f in res.delivered()] == [1, 2, 3, 4, 41]
 
 
+
+def frames_with_bip_errors(errors: dict[int, int], jump_at: int | None = None) -> list:
+    """Clean frames whose bip8 field is wrong by the given mask at the given frames."""
+    tx = mm.Transmitter()
+    frames = []
+    for n in range(8):
+        if n == jump_at:
+            tx.mfi = 40
+        tx.bip ^= errors.get(n, 0)
+        frames.append(tx.frame(mm.SD_MODE))
+    return frames
+
+
+def test_unconfirmed_chain_start_header_is_not_compared_with_the_block_before():
+    frames = frames_with_bip_errors({2: 0x01, 4: 0x0F, 5: 0x07})
+    frames[4].bits[:mm.HDR_W] = mm.header_encode(mm.Fields(200, mm.SD_MODE, 1, 0, mm.SD_MODE))
+    words, cycles = line(frames, 12)
+    res = rm.receive(words, cycles)
+    assert res.counters["lom"] == 1 and res.counters["hdr_err"] == 0
+    assert [f.fields.mfi for f in res.delivered()] == [1, 2, 3, 4, 5, 6]
+    assert res.counters["bip_err"] == 1 + 3
+
+
+def test_confirmed_jump_starts_a_new_bip_comparison():
+    frames = frames_with_bip_errors({4: 0x03, 5: 0x0F, 6: 0x01}, jump_at=4)
+    words, cycles = line(frames, 13)
+    res = rm.receive(words, cycles)
+    assert res.counters["lom"] == 2
+    assert [f.fields.mfi for f in res.delivered()] == [1, 2, 3, 4, 41, 42]
+    assert res.counters["bip_err"] == 2 + 1
+
+
 # CHECKER
 def write_dump(folder, words, cycles, res, *, blocks=None, corrupt=False, latency_reads=None):
     """Client words a fixed time after each frame start and, unless given, one LATENCY read of
