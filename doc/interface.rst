@@ -1089,8 +1089,8 @@ counted in ``CNT_HDR_ERR`` and sets ``IRQ_STATUS.HDR_ERROR``. A decoded header
 whose index is not the predicted one counts in ``CNT_LOM`` and sets
 ``IRQ_STATUS.LOM``. The contradicting header keeps the predicted index, but
 its ``chain_start`` applies to its own block, which then pairs with the
-all-zero predecessor whether or not the jump is confirmed. The next decoded header confirms the jump when its index follows the
-contradicting one. It differs from the prediction too, so a confirmed jump
+all-zero predecessor whether or not the jump is confirmed. The next decoded
+header confirms the jump when its index follows the contradicting one. It differs from the prediction too, so a confirmed jump
 counts twice, and its block starts a new pairing.
 
 A header is decoded and counted once its 128 bits have been received, whether
