@@ -55,9 +55,6 @@ Synthesis, layout and netlists
 * ``make gls`` checks every netlist left in the synthesis work folder, so a
   unit over 270,000 cells left there by ``make synth`` (the default list has
   the HD encoder) is listed as not run and fails the target.
-* ``make gls`` has not been run since the scheduler's last two changes and
-  the tops' reset register stage, because its first run after synthesis
-  takes about an hour per build.
 * The reset check resets each unit alone with idle inputs, so a reset under
   traffic and the decoder's reset flops are not checked at gate level. The
   SD engine stages, conflict record, window bank and band row have no

@@ -1723,9 +1723,8 @@ Test                Build  Result  What was compared                            
 ``sd_dec_4p35``     SD     pass    5,512 client words, tuser, counters, latency         ``make gls``
 ==================  =====  ======  ===================================================  ==============
 
-These results and the unit reset check below come from a ``make gls`` run
-on an earlier scheduler, before both tops registered ``i_rst_n`` (known
-issues).
+These results and the unit reset check below come from one ``make gls`` run
+on the present RTL.
 
 The unit reset check passed on all 13 HD and all 16 SD netlists of these
 lists. The first ``make gls`` after synthesis takes about an hour per build,
