@@ -1019,10 +1019,14 @@ exactly these runs.
      - 1,131 of 1,139 (99.3%)
      - 52 of 52
 
-That regression ran every test of its lists on the coverage builds of
-``make test``, five at a time on an 8-core machine. The builds took 15
-minutes, the HD tests 41 minutes and the SD tests 11 minutes. The seven tests
-listed since are not in the table below.
+The last full ``make regress`` ran on the present RTL, two tests at a time on
+an 8-core machine shared with synthesis and layout jobs, and took 1 hour
+48 minutes after 13 minutes of builds. ``sd_dec_3p0`` failed there on
+``CNT_BIP_ERR`` (291 against 295), because the SD model compared the BIP-8 of
+a block whose unconfirmed header carried ``chain_start`` with the block before
+it. With the model mended, ``sd_dec_3p0`` and ``sd_dec_3p0_s2`` pass when run
+again, and the other SD tests that check against the model pass on the dumps
+of that regression.
 
 .. list-table::
    :header-rows: 1
@@ -1033,12 +1037,12 @@ listed since are not in the table below.
      - Passed
      - Failed
    * - HD (``tests.txt``, ``tests_regress.txt``, ``tests_dec_full.txt``)
-     - 156
-     - 156
+     - 161
+     - 161
      - 0
    * - SD (``tests_sd.txt``, ``tests_sd_regress.txt``)
-     - 48
-     - 48
+     - 50
+     - 50, ``sd_dec_3p0`` after the model's mend
      - 0
 
 Long run
