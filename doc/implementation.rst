@@ -39,9 +39,9 @@ HD units
 ~~~~~~~~
 
 Every unit below meets 450 MHz before placement with the block reset timed.
-The rows come from one run of the default list, with the receive latency
-unit and the PRBS checker run after it and the scheduler run again after its
-last change.
+The rows come from runs of the default list and of ``msn_rx_latency
+msn_prbs_checker``, and the engine, scheduler and latency unit rows agree with
+their runs for the netlist test on the present RTL.
 
 =====================  =======  ======  ======  ================  =======================================================  ======  =========================  ======================================================
 Unit                   Cells    Flops   Macros  Worst slack (ps)  Worst path                                               Levels  Register to register (ps)  Make target
@@ -283,10 +283,10 @@ Block                       Cells               Core use  Last step       Setup 
   the figures after global routing.
 * The SD metric stage is placed only. Its detailed routing needs about
   10 GB, as that of the select stage did, and has not been run.
-* The conflict record is placed globally only
+* The conflict record is to stop after global placement
   (``PNR_STOP_msn_hd_conflict_record``), because routing 83,818 cells does
-  not fit the memory of the build machine, and global placement has not been
-  reached. Setup repair in the floorplan step starts from -413 ps on
+  not fit the memory of the build machine, and it has not reached that
+  step. Setup repair in the floorplan step starts from -413 ps on
   ``o_record`` before any buffering, because the SDC gives a combinational
   block an input and an output budget of 30% of the period each and leaves
   888 ps for its paths. The step has not completed, also with repair limited
