@@ -40,8 +40,8 @@ HD units
 
 Every unit below meets 450 MHz before placement with the block reset timed.
 The rows come from runs of the default list and of ``msn_rx_latency
-msn_prbs_checker``, and the engine, scheduler and latency unit rows agree with
-their runs for the netlist test on the present RTL.
+msn_prbs_checker``. The synthesis for the netlist test on the present RTL
+gave every row again except the encoder's, which it does not build.
 
 =====================  =======  ======  ======  ================  =======================================================  ======  =========================  ======================================================
 Unit                   Cells    Flops   Macros  Worst slack (ps)  Worst path                                               Levels  Register to register (ps)  Make target
