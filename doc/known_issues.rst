@@ -164,9 +164,10 @@ Design
 CI and regression
 -----------------
 
-* ``.ci/run`` misses its budgets. It took 46.3 minutes on eight cores
-  shared with other jobs against about 30, and its 14,270 s of processor time
-  need at least 119 minutes on two cores, against 90 and CI's limit of 120. The longest step on
+* ``.ci/run`` misses its budgets. It took 50.5 minutes on eight cores
+  against about 30, and its 19,177 s of processor time need at least
+  160 minutes on two cores, against 90 and CI's limit of 120, so it cannot
+  pass on a two-core machine. The longest step on
   eight cores is the Verilator lint of the HD top, which runs after the SD
   lint instead of beside it, and the largest costs on two cores are the
   mutant rows (3,510 s held to two cores), the top-level tests and the

@@ -829,17 +829,16 @@ test with its checks, run five at a time on an 8-core machine, and
 testbenches, the model tests and ``make formal`` beside them, and then runs
 the top-level tests, the elaboration and ``make mutants`` together. Every job
 count follows ``nproc``. On a clean clone with an empty ``HOME`` and eight
-cores (``bash .ci/run``), it passed in 46.3 minutes, 26 minutes of them in the
-first step, and used 14,270 s of processor time. The cores were shared with
-layout and simulation jobs for the whole run, so the figure is an upper
-bound. That processor time needs at least 119 minutes on two cores, so the
-two-core budget is not met, and the whole run was not timed under
-``taskset -c 0,1`` on this tree (known issues). The coverage report of that
-run gave 2,653 of 2,658 lines (99.8%), 1,131 of 1,139 branches (99.3%) and
-every cover point over 86 runs, and the mutants 47 killed, 7 proved
-equivalent and M45 waived. That run had the present RTL, but
-``sd_rst_por`` and ``sd_rst_pulse`` did not yet check the transmit line
-(``check_sd_tx.py``).
+cores (``bash .ci/run``), it passed in 50.5 minutes, 25 minutes of them in the
+first step, and used 19,177 s of processor time (user and system). That
+processor time needs at least 160 minutes on two cores, so the two-core
+budget and CI's limit are not met, and the whole run was not timed under
+``taskset -c 0,1`` (known issues). The coverage report of that run gave
+2,653 of 2,658 lines (99.8%), 1,131 of 1,139 branches (99.3%) and every
+cover point, and the mutants 47 killed, 7 proved equivalent and M45 waived.
+That run had the present RTL and testbenches. The SD model's BIP-8 pairing
+changed after it, and the SD tests of CI pass with the new model on their
+dumps of the full regression.
 
 We chose the CI lists by these rules:
 
