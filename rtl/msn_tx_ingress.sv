@@ -241,9 +241,12 @@ module msn_tx_ingress
 
   assign client_waiting = i_tx_tvalid && !o_tx_tready;
 
+  // The client takes the block reset at the port, a cycle ahead of the registered copy on
+  // i_rst_n, and can drop a waiting word in that cycle. The hold is therefore checked a cycle
+  // late, where the disable sees the copy.
   client_hold_a :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    client_waiting |=> i_tx_tvalid && $stable(i_tx_tdata))
+    client_waiting |-> ##2 ($past(i_tx_tvalid) && $past(i_tx_tdata) == $past(i_tx_tdata, 2)))
   else $error("client dropped or changed a word before it was taken");
 
   no_overflow_a :

@@ -211,6 +211,28 @@ module tb_msn_tx_ingress;
     end
   endtask
 
+  // At the top the client takes i_rst_n at the port and the ingress a registered copy, so the
+  // client drops its word in the cycle before the ingress reset. The copy is low for exactly one
+  // cycle, in which the client offers the next word.
+  task automatic port_reset();
+    @(negedge clk);
+    tvalid = 1'b0;
+    client_hold = 1'b0;
+    pop = 2'd0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    tvalid = 1'b1;
+    tdata = make_word(sequence_number);
+    sequence_number++;
+    client_hold = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    if (!tready) begin
+      $fatal(1, "tready low in the first cycle after a one-cycle reset");
+    end
+  endtask
+
   task automatic drain();
     valid_percent = 0;
     pop_weight[0] = 0;
@@ -291,6 +313,18 @@ module tb_msn_tx_ingress;
     run(500, 90, 2, 1, 1);
     hard_reset(3);
     run(1000, 80, 1, 1, 1);
+
+    // ONE-CYCLE RESET UNDER TRAFFIC
+    // The first port reset comes with the FIFO full and a word waiting.
+    run(2000, 100, 1, 0, 0);
+    port_reset();
+    for (int r = 0; r < 4; r++) begin
+      run(100 + $urandom_range(400), 90, 2, 1, 1);
+      port_reset();
+    end
+    run(300, 90, 2, 1, 1);
+    hard_reset(1);
+    run(500, 80, 1, 1, 1);
 
     drain();
     if (taken_total != popped_total + flushed_total) begin
