@@ -118,12 +118,14 @@ module msn_tb_client_source
   end
 
   // ASSERTIONS
-  // A word once offered stays unchanged until it is taken.
+  // A word once offered stays unchanged until it is taken. The disable covers only the cycles in
+  // reset, and the source drops its word in the cycle after one, so a word stalled in a reset
+  // cycle is not followed.
   logic                stalled = 1'b0;
   logic [CLIENT_W-1:0] stalled_word;
 
   always @(posedge i_clk) begin
-    stalled      <= o_tvalid && !i_tready;
+    stalled      <= o_tvalid && !i_tready && i_rst_n;
     stalled_word <= o_tdata;
   end
 
