@@ -723,6 +723,8 @@ task automatic reset_pulse(output longint first_index);
       rx_dump.restart("after_rst");
       counter_base.delete();
       ctrl_value = '0;
+      tx_held <= 1'b0;
+      rx_held <= 1'b0;
       tx_cfg_shadow = TX_CFG_RESET;
       start_segment("reset", TX_CFG_RESET, 32'h0);
       client.clear_counts();

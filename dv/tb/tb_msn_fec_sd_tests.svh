@@ -599,6 +599,8 @@ task automatic test_rst_pulse();
       tx_dump.start({dump_dir, "/after_rst"});
       counter_base.delete();
       ctrl_value = '0;
+      tx_held <= 1'b0;
+      rx_held <= 1'b0;
       client.clear_counts();
       sink.clear_counts();
       line.underruns = 0;
