@@ -258,7 +258,7 @@ Block                       Cells               Core use  Last step       Setup 
 ``msn_hd_window_bank``      783                 20%       routed          1,131, 1,372             24, 25                  0                      ``make pnr BLOCKS=msn_hd_window_bank``
 ``msn_hd_window_band_row``  21,774              30%       routed          729, 1,152               78, 76                  0                      ``make pnr BLOCKS=msn_hd_window_band_row``
 ``msn_sd_eng_select``       35,460              50%       routed          869, 1,260               51, 50                  0                      ``make pnr BLOCKS=msn_sd_eng_select``
-``msn_sd_eng_syndrome``     6,794               50%       global routing  795 (WC)                 6 (WC)                  not routed             ``make pnr BLOCKS=msn_sd_eng_syndrome``
+``msn_sd_eng_syndrome``     6,402               50%       routed          797, 1,204               16, 30                  0                      ``make pnr BLOCKS=msn_sd_eng_syndrome``
 ``msn_hd_engine``           25,388              50%       global routing  304 (WC)                 26 (BC)                 not routed             ``make pnr BLOCKS=msn_hd_engine``
 ``msn_hd_synd_group_e1``    7,627               30%       global routing  909 (WC)                 70 (WC)                 not routed             ``make pnr BLOCKS=msn_hd_synd_group_e1``
 ``msn_sd_eng_metric``       42,567              50%       placed          395 (estimated, WC)      not timed               not routed             ``make pnr BLOCKS=msn_sd_eng_metric``

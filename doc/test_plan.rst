@@ -23,7 +23,10 @@ assertions are disabled only in the cycles in which their reset is asserted,
 so an assertion that reads the state of earlier cycles (``$past``,
 ``$stable``, ``$rose``, ``$fell``) also requires each cycle it reads to be out
 of reset. Otherwise a one-cycle reset would compare state from before the
-reset with reset values.
+reset with reset values. A unit that takes a registered copy of the block
+reset sees the port reset a cycle late, so the transmit ingress checks the
+client's hold of a waiting word a cycle late, where its disable covers the
+cycle in which the client is reset at the port.
 
 In ``make test`` the HD top-level testbench needs about 2.6 GB and about
 ten minutes of Verilator time on one core to build, before its C++ compile.
@@ -85,7 +88,10 @@ Unit testbenches
    * - ``tb_msn_tx_ingress``
      - order, no loss or duplication with random pops of 0 to 2 words, the
        ``o_tx_tready`` threshold, soft reset in mid-traffic and a beat in the
-       first cycle after it
+       first cycle after it, five resets of exactly one cycle in mid-traffic
+       in which the client drops its word a cycle ahead of the ingress, as at
+       the top (the first with the FIFO full and a word waiting), and a
+       one-cycle reset of both
    * - ``tb_msn_frame_builder``
      - header codewords, descrambled overhead fields, sigma-delta slots,
        PRBS31, drains and a commit held by a drain, resets in mid-traffic,
