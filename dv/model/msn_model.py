@@ -883,6 +883,12 @@ class Receiver:
         jump = None
         other = None  # (frame number, fields) of a decoded header that carries another mode
         run_start = len(res.frames)
+
+        # An alignment word that straddles two line words has passed with the word before.
+        if position // HD_LINE_W != (position + ALIGN_W - 1) // HD_LINE_W:
+            res.events.append(("lock_frame_passed", position))
+            position += length
+            first = False
         while position + ALIGN_W <= total:
             e = align_errors(d, position)
             if not first:

@@ -401,6 +401,22 @@ def test_first_decoded_header_delivers_its_block():
     assert not gaps and np.array_equal(expected, np.concatenate(sent[1:3]))
 
 
+def test_straddled_presync_word_passes_its_frame():
+    mode = mm.mode_value(256, 2)
+    md = mm.mode_info(mode)
+    stream, sent = make_stream(mode, [20] * 16)
+    for offset, straddles in ((833, True), (832, False)):
+        presync = offset + md.frame_bits
+        assert (presync % mm.HD_LINE_W + mm.ALIGN_W > mm.HD_LINE_W) == straddles
+        res = mm.receive(np.concatenate([np.zeros(offset, np.uint8), stream]))
+        assert [e for e in res.events if e[0] == "sync"] == [("sync", presync, 0, md.frame_bits)]
+        lock = 2 if straddles else 1
+        assert res.frames[0].position == offset + lock * md.frame_bits
+        assert len(res.frames) == len(sent) - lock
+        expected, gaps = res.expected()
+        assert not gaps and np.array_equal(expected[:40], np.concatenate(sent[lock:lock + 2]))
+
+
 def test_header_counts_once_its_bits_are_in():
     mode = mm.mode_value(256, 2)
     stream, _ = make_stream(mode, [0] * 6)
