@@ -449,13 +449,33 @@ task automatic test_rx_srst(int rotation, int offset);
   longint        skipped;
   longint        compared;
   longint        gap_words       [$];
+  longint        release_bits;
+  longint        first_word;
+  longint        word_edge;
+  longint        delivery_limit;
+  logic   [31:0] active;
+  int            block_words;
+  int            blocks;
   real           frame_length;
 
   frame_length = frame_cycles(test_mode);
   rx_loopback_start(rotation, offset, 0.0);
   sink.allow_loss = 1'b1;
   wait_segment_frames(monitor.segment_frames + 4);
-  skipped    = sink.skipped;
+
+  // DELIVERY LIMIT
+  // A block carries one frame period of client words at 400 Gb/s, up to the mode's count limit.
+  // The last compared word leaves before the first word of the next block, which is out at most
+  // (W+1) T + 256 after its frame starts. One frame is added to the lock time, because a
+  // straddled presync word makes the frame after it the lock frame.
+  reg_read(REG_RX_ACTIVE, active);
+  block_words = RATE_STEP * int'($floor(frame_length)) / RATE_WORD;
+  if (block_words > count_limit(test_mode)) block_words = count_limit(test_mode);
+  blocks = int'((DELIVERED_WORDS + longint'(block_words) - 1) / longint'(block_words));
+  delivery_limit = frames_to_cycles(real'(LOCK_FRAMES_MAX + 1 + blocks + int'(active[3:0]) + 1),
+                                    test_mode) + longint'(LATENCY_MARGIN);
+
+  skipped = sink.skipped;
   relock_max = 0;
 
   for (int round = 0; round < ROUNDS; round++) begin
@@ -492,6 +512,7 @@ task automatic test_rx_srst(int rotation, int offset);
         reg_write(REG_CTRL, ctrl_value & ~32'h2);
         watching     = 1'b0;
         release_edge = now();
+        release_bits = receiver.delivered_bits;
         fork
           if (round == 0) begin
             reg_read(REG_STATUS, status);
@@ -542,9 +563,18 @@ task automatic test_rx_srst(int rotation, int offset);
     if (relock_cycles > relock_max) relock_max = relock_cycles;
     reg_read(REG_IRQ_STATUS, irq);
     if (!irq[IRQ_SYNC] || irq[IRQ_LOF]) $fatal(1, "IRQ_STATUS 0x%08h after the relock", irq);
+    first_word = receiver.restart_frame_bit;
+    while (first_word < release_bits) first_word += frame_bits(test_mode);
+    word_edge = release_edge + (first_word + ALIGN_BITS - release_bits + LINE_BITS - 1) / LINE_BITS;
     while (sink.compared < compared + DELIVERED_WORDS) begin
-      if (now() > release_edge + frames_to_cycles(10.0, test_mode))
-        $fatal(1, "round %0d: %0d words after the relock", round, sink.compared - compared);
+      if (now() > word_edge + delivery_limit)
+        $fatal(
+            1,
+            "round %0d: %0d words within %0d cycles of the first alignment word after the release",
+            round,
+            sink.compared - compared,
+            delivery_limit
+        );
       @(posedge i_clk);
     end
     if (sink.skipped == skipped) $fatal(1, "round %0d: no word lost across the reset", round);
