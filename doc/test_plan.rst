@@ -220,7 +220,12 @@ Ports, Resets) in every test.
        and a client beat in the first cycle after each release (a read of
        ``STATUS`` after one, a write of ``IRQ_STATUS`` after the other),
        relock, and delivery in order with none duplicated and one gap per
-       reset
+       reset. The 64 compared words after each release must arrive within a
+       limit counted from the first whole alignment word after it: three
+       frames of lock time, one frame for a straddled presync word, the
+       blocks that carry the words at 400 Gb/s within the mode's count limit,
+       and the (W+1) T + 256 latency of the block after them
+       (``rx_srst_256_4`` runs it at m = 256 in the regression)
    * - ``rx_case_*``
      - model-generated line streams played into the receiver: clean frames,
        the alignment word straddling two words under 270 degrees, start
@@ -889,7 +894,10 @@ Eb/N0 against the model, and ``dec_256_4_6e3`` runs the worst HD mode.
      - the other four m, and the five runs at 1e-3 against the model
    * - ``rx_lock_*``, ``rx_case_offset_*``
      - ``rx_lock_256_4``, offsets 1, 63 and 1279
-     - ``rx_lock_512_2``, offsets 0, 2, 64, 640, 1215 and 1216
+     - ``rx_lock_512_2``, offsets 0, 2, 64, 640, 1215 and 1216, and
+       ``rx_lock_straddle_833``, whose presync alignment word straddles two
+       line words, so the frame after it is the lock frame in the receiver
+       and in the model, checked against the frame count and the blocks
    * - loopbacks and receive cases
      - ``rx_loopback_270``, ``rx_loopback_slip``, ``rx_case_straddle``,
        ``rx_case_loss5``, ``rx_case_hdr_err``
