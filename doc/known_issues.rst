@@ -173,7 +173,7 @@ CI and regression
   mutant rows (3,510 s held to two cores), the top-level tests and the
   testbench builds (test plan, CI and regression).
 * ``make test`` runs 52 HD and 12 SD top-level tests, chosen so that every
-  feature and corner case runs and coverage is unchanged, because all 161 HD
+  feature and corner case runs and coverage is unchanged, because all 163 HD
   and 50 SD tests take about 16,000 s of simulation. The rest run in
   ``make regress`` (test plan, CI and regression).
 * Every SD top-level test runs on two seeds in ``make regress`` only. CI

@@ -1037,7 +1037,14 @@ an 8-core machine shared with synthesis and layout jobs, and took 1 hour
 48 minutes after 13 minutes of builds. Its results below are against the
 present models. The SD model's BIP-8 pairing changed after that run, so
 ``sd_dec_3p0`` and ``sd_dec_3p0_s2`` were run again, and the other SD tests
-that check against the model were checked again on their dumps.
+that check against the model were checked again on their dumps. Two HD tests
+joined the regression after that run (``rx_lock_straddle_833`` and
+``rx_srst_256_4``). They first failed, on the HD model's lock frame and on
+the fixed delivery limit of ``rx_srst``, and pass with the mended model and
+testbench. The HD model change was checked by running again every
+``rx_srst``, ``rx_lock``, ``rx_loopback``, ``rx_case`` and ``rst`` test of the
+CI and regression lists, with ``rx_rate_256_2`` and ``dec_256_2_2e3``, which
+pass. The table counts the tests of the last full run.
 
 .. list-table::
    :header-rows: 1

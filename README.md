@@ -135,7 +135,7 @@ CI's limit of 120 on two cores (test plan, CI and regression).
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | model self-tests, unit testbenches, the CI top-level tests of both builds (`dv/tests/tests.txt`, `dv/tests/tests_sd.txt`) against the Python model, the register header check and the coverage report |
-| `make regress` | every top-level test of both builds (161 HD and 50 SD) on the testbenches of `make test`, outside CI |
+| `make regress` | every top-level test of both builds (163 HD and 50 SD) on the testbenches of `make test`, outside CI |
 | `make elab` | Yosys elaboration of both builds, with checks for latches, loops, undriven and multiply driven nets |
 | `make test-sd`, `make lint-sd`, `make elab-sd` | the SD parts of `make test`, `make lint` and `make elab` |
 | `make formal` | SymbiYosys proofs at small sizes, and the same properties as assertions in Verilator |
