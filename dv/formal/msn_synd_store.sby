@@ -16,7 +16,8 @@ cover: mode cover
 cover: depth 14
 
 [engines]
-smtbmc yices
+# bitwuzla proves each index in about half the processor time of yices
+smtbmc bitwuzla
 
 [script]
 index0: read_slang -DFORMAL -G CHECK_INDEX=0 -G CHECK_RECOMPUTE=0 -f files.f --top msn_fv_synd_store
