@@ -278,11 +278,13 @@ SD_TB_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh) $(SD_F) 
 top-sd: $(BUILD)/top_sd/Vtb_msn_fec_sd
 	$(PYTHON) dv/run_tests.py --sim $< --build $(BUILD)/top_sd --jobs $(SIM_JOBS) $(SD_TESTS)
 
+# The SD top-level testbench compiles at -O1 too. At Verilator's default -Os its build took 1,430 s
+# of processor time, against 830 s at -O1.
 $(BUILD)/top_sd/Vtb_msn_fec_sd: $(SD_TB_SOURCES) $(SD_SIM_VLT) $(COV_DEPS)
 	mkdir -p $(BUILD)/top_sd
 	$(VERILATOR_HIER) $(VERILATOR_SD_HIER) -f $(SD_F) -f dv/tb/tb_sd.f --top-module tb_msn_fec_sd \
 	  -Mdir $(BUILD)/top_sd > $(BUILD)/top_sd/build.log
-	$(call HIER_MAKE,$(BUILD)/top_sd,tb_msn_fec_sd,)
+	$(call HIER_MAKE,$(BUILD)/top_sd,tb_msn_fec_sd,$(UNIT_CXX_OPTS))
 
 # REGRESSION (outside CI)
 # Every top-level test of both builds on the testbenches of make test. The lists of a build are joined
