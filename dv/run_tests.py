@@ -1,13 +1,41 @@
 #!/usr/bin/env python3
 import argparse
+import importlib
+import multiprocessing
+import os
 import re
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+import traceback
+from concurrent.futures import ProcessPoolExecutor, ThreadPoolExecutor
+from contextlib import redirect_stderr, redirect_stdout
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
+MODEL = ROOT / "dv/model"
+
+
+# CHECK WORKERS
+# The checks run in worker processes that stay up for the whole list, because a new process compiles
+# the galois field arithmetic and builds the model tables again, about 10 s of processor time per HD
+# check. A worker gets the search path of a check run as a script, because with dv/ on the path the
+# dv/coverage folder stands in for the coverage package that numba imports.
+def start_worker():
+    os.chdir(ROOT)
+    here = Path(__file__).resolve().parent
+    sys.path[:] = [str(MODEL)] + [path for path in sys.path if path and Path(path).resolve() != here]
+
+
+def run_check(kind, target, log_path):
+    with open(log_path, "a") as log, redirect_stdout(log), redirect_stderr(log):
+        try:
+            return importlib.import_module(kind).main(target) or 0
+        except SystemExit as stop:
+            return 0 if stop.code is None else stop.code if isinstance(stop.code, int) else 1
+        except Exception:
+            traceback.print_exc()
+            return 1
 
 
 def load_tests(path):
@@ -40,7 +68,7 @@ def load_durations(path):
     return durations
 
 
-def run_test(test, sim, build, cases):
+def run_test(test, sim, build, cases, checkers):
     name, _, checks, plusargs = test
     plusargs = [arg.replace("{cases}", str(cases)) for arg in plusargs]
     out = build / name
@@ -71,10 +99,7 @@ def run_test(test, sim, build, cases):
             kind, arg = re.fullmatch(r"(\w+)\((.*)\)", check).groups()
             # a check's arguments are separated by semicolons: check_dec({dir};--unpredicted=lof_frames)
             target = arg.format(dir=out).split(";")
-            with open(out / f"{kind}.log", "a") as log:
-                result = subprocess.run([sys.executable, str(ROOT / f"dv/model/{kind}.py"), *target],
-                                        cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-            if result.returncode != 0:
+            if checkers.submit(run_check, kind, target, str(out / f"{kind}.log")).result() != 0:
                 lines = (out / f"{kind}.log").read_text(errors="replace").splitlines()
                 return name, False, f"{kind}: {lines[-1] if lines else 'no output'}", time.time() - start
     # the decode drop rate goes into the summary (DR-11)
@@ -111,9 +136,11 @@ def main():
     # every worker busy. A test without a recorded time may be long and starts with the first.
     durations = load_durations(args.durations)
     order = sorted(tests, key=lambda test: -durations.get(test[0], float("inf")))
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    spawn = multiprocessing.get_context("spawn")
+    with ProcessPoolExecutor(max_workers=args.jobs, mp_context=spawn, initializer=start_worker) as checkers, \
+            ThreadPoolExecutor(max_workers=args.jobs) as pool:
         done = {result[0]: result for result in
-                pool.map(lambda test: run_test(test, sim, build, Path(args.cases).resolve()), order)}
+                pool.map(lambda test: run_test(test, sim, build, Path(args.cases).resolve(), checkers), order)}
     results = [done[test[0]] for test in tests]
 
     passed = failed = known_failed = 0
