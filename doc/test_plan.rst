@@ -1155,8 +1155,9 @@ reset.
      - Result
    * - Every stored syndrome of a compared entry equals the running sum, one
        task per component index (eight tasks)
-     - k-induction, depth 6, smtbmc with yices
-     - 5 min 14 s for the nine tasks, two at a time
+     - k-induction, depth 6, smtbmc with bitwuzla
+     - index 0 in 65 s of processor time (128 s with yices), the nine tasks
+       not timed alone since the change of solver
      - pass
    * - The read port returns the running sum of the lanes it reads
      - in the same tasks
