@@ -11,8 +11,10 @@ Synthesis, layout and netlists
 * The HD top is not timed, because ``make synth UNITS=msn_fec_hd`` has not
   finished, so paths between HD units are checked only against 30% budgets.
 * The block reset is not timed in the syndrome store, and its rows come from
-  a run that left it out, because the store takes about two hours and has
-  not been run with it.
+  a run that left it out. ``make synth UNITS=msn_hd_syndrome_store`` with the
+  reset timed was stopped in the commit unit's mapping after 2 hours 35
+  minutes on a loaded machine. Its store group had been timed, before repair,
+  at 488 ps (``i_clear`` to a slice output, 619,238 cells).
 * ``make synth`` gives unit inputs no driving cell, so the load of a black box
   pin on a unit input counts only in the parent's run. The engine array's
   ``i_rst_n`` has 68 pins (about 300 fF). Timed by hand in OpenSTA with a
