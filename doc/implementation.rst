@@ -244,11 +244,11 @@ fails on any of them.
 Detailed routing runs on ``PNR_CORES`` threads (2 by default), because its
 memory grows with the thread count. On two threads the SD select stage
 peaked at 9.3 GB and took 94 minutes, the band row 7.1 GB and 58 minutes, and
-the performance monitor 4.96 GB. On three threads the SD syndrome stage took
-45 minutes at 2.9 GB and the store index unit 48 minutes at 3.4 GB. The HD
-engine peaked at 7.9 GB on eight threads. Every row below comes from the
-present config and SDC, and the nine routed blocks pass the gate with no
-unrouted net.
+the performance monitor 4.96 GB. On three threads the HD engine took 68
+minutes at 6.9 GB, the SD syndrome stage 45 minutes at 2.9 GB and the store
+index unit 48 minutes at 3.4 GB. Every row below comes from the present
+config and SDC, and the ten routed blocks pass the gate with no unrouted
+net.
 
 ==========================  ==================  ========  ==============  =======================  ======================  =====================  ==========================================
 Block                       Cells               Core use  Last step       Setup slack WC, BC (ps)  Hold slack WC, BC (ps)  Router DRC violations  Make target
@@ -262,7 +262,7 @@ Block                       Cells               Core use  Last step       Setup 
 ``msn_sd_eng_select``       35,460              50%       routed          869, 1,260               51, 50                  0                      ``make pnr BLOCKS=msn_sd_eng_select``
 ``msn_sd_eng_syndrome``     6,402               50%       routed          797, 1,204               16, 30                  0                      ``make pnr BLOCKS=msn_sd_eng_syndrome``
 ``msn_hd_synd_group_e1``    7,046               30%       routed          891, 1,219               77, 86                  0                      ``make pnr BLOCKS=msn_hd_synd_group_e1``
-``msn_hd_engine``           25,388              50%       global routing  304 (WC)                 26 (BC)                 not routed             ``make pnr BLOCKS=msn_hd_engine``
+``msn_hd_engine``           24,339              50%       routed          311, 976                 51, 29                  0                      ``make pnr BLOCKS=msn_hd_engine``
 ``msn_sd_eng_metric``       42,567              50%       placed          395 (estimated, WC)      not timed               not routed             ``make pnr BLOCKS=msn_sd_eng_metric``
 ``msn_hd_conflict_record``  83,818 (synthesis)  50%       synthesis       not timed                not timed               not routed             ``make pnr BLOCKS=msn_hd_conflict_record``
 ==========================  ==================  ========  ==============  =======================  ======================  =====================  ==========================================
@@ -280,8 +280,6 @@ Block                       Cells               Core use  Last step       Setup 
   with its slot registers, ingest chain and crossing terms. Its crossing
   parity trees take one engine instead of 64, so the cone into the slot
   registers is shallower than in the product group.
-* The HD engine has not been through detailed routing with the present SDC,
-  and its row gives the figures after global routing.
 * The SD metric stage is placed only. Its detailed routing needs about
   10 GB, as that of the select stage did, and has not been run.
 * The conflict record is to stop after global placement

@@ -24,10 +24,9 @@ Synthesis, layout and netlists
 * The tops and the units above about 60,000 cells are not laid out, because
   a layout on the 24 GB build machine holds no more. The receive latency
   unit, the PRBS checker and the SD shared units are not in the layout list.
-* Three blocks of the layout list are not routed (Implementation, Layout),
-  because detailed routing with the present SDC has not ended (HD engine),
-  needs about 10 GB (SD metric stage), or floorplan setup repair from
-  -413 ps has not ended (conflict record).
+* Two blocks of the layout list are not routed (Implementation, Layout),
+  because detailed routing needs about 10 GB (SD metric stage), or
+  floorplan setup repair from -413 ps has not ended (conflict record).
 * The store index unit is laid out as the store group at E = 1, because the
   group has no module for one index unit. Its parity trees take one engine.
 * The layout SDC puts 100 ps of parent clock latency in each minimum input
