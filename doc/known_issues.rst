@@ -165,10 +165,10 @@ Design
 CI and regression
 -----------------
 
-* ``.ci/run`` misses its budgets. It took 50.5 minutes on eight cores
-  against about 30, and its 19,177 s of processor time need at least
-  160 minutes on two cores, against 90 and CI's limit of 120, so it cannot
-  pass on a two-core machine. The longest step on
+* ``.ci/run`` misses its budgets. It took 74 minutes on eight cores shared
+  with a layout run, against about 30, and its 26,092 s of processor time
+  (about 19,000 s measured piece by piece) need far more than 90 minutes on
+  two cores and CI's limit of 120, so it cannot pass on a two-core machine. The longest step on
   eight cores is the Verilator lint of the HD top, which runs after the SD
   lint instead of beside it, and the largest costs on two cores are the
   mutant rows (3,510 s held to two cores), the top-level tests and the

@@ -840,16 +840,18 @@ test with its checks, run five at a time on an 8-core machine, and
 testbenches, the model tests and ``make formal`` beside them, and then runs
 the top-level tests, the elaboration and ``make mutants`` together. Every job
 count follows ``nproc``. On a clean clone with an empty ``HOME`` and eight
-cores (``bash .ci/run``), it passed in 50.5 minutes, 25 minutes of them in the
-first step, and used 19,177 s of processor time (user and system). That
-processor time needs at least 160 minutes on two cores, so the two-core
-budget and CI's limit are not met, and the whole run was not timed under
-``taskset -c 0,1`` (known issues). The coverage report of that run gave
+cores (``bash .ci/run``), it passed in 74 minutes, 41 of them in the first
+step, and used 26,092 s of processor time (user and system). The machine ran
+a layout and other builds beside it for the first half hour, so these
+figures are above those of an idle machine. Measured piece by piece on a
+loaded machine, the run without mutants took about 16,900 s before the
+proof solver, the SD testbench's compile level and the check workers were
+changed, and about 15,500 s after, and the mutant table about 3,500 s more.
+That processor time needs far more than 90 minutes on two cores, so the
+two-core budget and CI's limit are not met, and the whole run was not timed
+under ``taskset -c 0,1`` (known issues). The coverage report of that run gave
 2,653 of 2,658 lines (99.8%), 1,131 of 1,139 branches (99.3%) and every
 cover point, and the mutants 47 killed, 7 proved equivalent and M45 waived.
-That run had the present RTL and testbenches. The SD model's BIP-8 pairing
-changed after it, and the SD tests of CI pass with the new model on their
-dumps of the full regression.
 
 We chose the CI lists by these rules:
 
