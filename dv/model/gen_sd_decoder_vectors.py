@@ -1,7 +1,12 @@
 from __future__ import annotations
 
 import argparse
+import os
 from pathlib import Path
+
+# Threaded BLAS spins and stalls on a loaded machine, and every product here is small.
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
 
 import numpy as np
 

@@ -358,13 +358,17 @@ def slot_map(slots: int, count: int) -> np.ndarray:
 
 
 def bip8(slot_area: np.ndarray) -> int:
-    lanes = np.bitwise_xor.reduce(slot_area.reshape(-1, 8), axis=0)
+    # eight lanes at a time, as the bytes of 64-bit words
+    words = np.ascontiguousarray(slot_area, dtype=np.uint8).reshape(-1, 8).view(np.uint64)
+    lanes = np.bitwise_xor.reduce(words[:, 0]).reshape(1).view(np.uint8)
     return bits_to_int(lanes)
 
 
 # HD STAIRCASE CODE
-# The GF(2) products run as int16 matrix products. NumPy does these without BLAS, which keeps
-# them fast on a loaded machine where threaded BLAS stalls.
+# The GF(2) products run as float32 matrix products, which are exact because no sum reaches 1,024.
+# As int16 products they bypass BLAS and took 4 to 13 ms a block, against under 1 ms in float32.
+# The scripts set one BLAS thread before NumPy loads, because threaded BLAS spins on a loaded
+# machine and made these products 60 times slower.
 @lru_cache(maxsize=None)
 def _hd_matrices(m: int, t: int) -> tuple[np.ndarray, np.ndarray]:
     gen = HD_GEN_POLY[t]
@@ -372,7 +376,7 @@ def _hd_matrices(m: int, t: int) -> tuple[np.ndarray, np.ndarray]:
     k = m - r - 1
     rems = _power_remainders(gen, 2 * m - 1)
     exps = 2 * m - 2 - np.arange(m + k)
-    a = ((rems[exps][None, :] >> (r - 1 - np.arange(r))[:, None]) & 1).astype(np.int16)
+    a = ((rems[exps][None, :] >> (r - 1 - np.arange(r))[:, None]) & 1).astype(np.float32)
     return np.ascontiguousarray(a[:, :m].T), np.ascontiguousarray(a[:, m:].T)
 
 
@@ -382,13 +386,13 @@ def hd_encode(prev_block: np.ndarray | None, info: np.ndarray, m: int, t: int) -
     k = m - r - 1
     a_col, a_row = _hd_matrices(m, t)
     info = np.asarray(info, dtype=np.uint8).reshape(m, k)
-    acc = info.astype(np.int16) @ a_row
+    acc = info.astype(np.float32) @ a_row
     total = info.sum(axis=1, dtype=np.int32)
     if prev_block is not None:
-        col = np.ascontiguousarray(np.asarray(prev_block).T)
-        acc += col.astype(np.int16) @ a_col
+        col = np.asarray(prev_block).T
+        acc += col.astype(np.float32) @ a_col
         total += col.sum(axis=1, dtype=np.int32)
-    parity = (acc & 1).astype(np.uint8)
+    parity = (acc.astype(np.int32) & 1).astype(np.uint8)
     block = np.empty((m, m), dtype=np.uint8)
     block[:, :k] = info
     block[:, k:m - 1] = parity
@@ -414,7 +418,7 @@ def _sd_matrix() -> np.ndarray:
     r = SD_N - 1 - SD_K
     rems = _power_remainders(SD_GEN_POLY, SD_N - 1)
     exps = SD_N - 2 - np.arange(SD_K)
-    a = ((rems[exps][None, :] >> (r - 1 - np.arange(r))[:, None]) & 1).astype(np.int16)
+    a = ((rems[exps][None, :] >> (r - 1 - np.arange(r))[:, None]) & 1).astype(np.float32)
     return np.ascontiguousarray(a.T)
 
 
@@ -422,10 +426,10 @@ def sd_encode(info: np.ndarray) -> np.ndarray:
     a = _sd_matrix()
     block = np.zeros((SD_N, SD_N), dtype=np.uint8)
     block[:SD_K, :SD_K] = np.asarray(info, dtype=np.uint8).reshape(SD_K, SD_K)
-    rows = block[:SD_K, :SD_K].astype(np.int16) @ a
+    rows = (block[:SD_K, :SD_K].astype(np.float32) @ a).astype(np.int32)
     block[:SD_K, SD_K:SD_N - 1] = rows & 1
     block[:SD_K, SD_N - 1] = block[:SD_K, :SD_N - 1].sum(axis=1) & 1
-    cols = block[:SD_K, :].T.astype(np.int16) @ a
+    cols = (block[:SD_K, :].T.astype(np.float32) @ a).astype(np.int32)
     block[SD_K:SD_N - 1, :] = (cols & 1).T
     block[SD_N - 1, :] = block[:SD_N - 1, :].sum(axis=0) & 1
     return block
