@@ -60,16 +60,28 @@ def position_powers(m: int) -> np.ndarray:
     return out
 
 
+@lru_cache(maxsize=None)
+def _syndrome_matrix(m: int) -> np.ndarray:
+    """Bits of alpha^(k*e) at every position, (2m-1) x 40, for the syndromes as GF(2) products."""
+    bits = (position_powers(m)[:, :, None] >> np.arange(GF_M)) & 1
+    out = np.ascontiguousarray(bits.transpose(1, 0, 2).reshape(2 * m - 1, PARITY * GF_M),
+                               dtype=np.float32)
+    out.flags.writeable = False
+    return out
+
+
+BIT_WEIGHTS = 1 << np.arange(GF_M)
+
+
 def syndromes(components: np.ndarray) -> np.ndarray:
     """Rows of 2m component bits to rows of (S1, S3, S5, S7, P)."""
-    comps = np.asarray(components, dtype=np.int64)
+    comps = np.asarray(components)
     m = comps.shape[1] // 2
-    powers = position_powers(m)
     out = np.zeros((comps.shape[0], PARITY + 1), dtype=np.int64)
-    body = comps[:, :2 * m - 1]
-    for n in range(PARITY):
-        out[:, n] = np.bitwise_xor.reduce(body * powers[n][None, :], axis=1)
-    out[:, PARITY] = comps.sum(axis=1) & 1
+    # float32 products are exact here, the counts stay below 1,024
+    counts = comps[:, :2 * m - 1].astype(np.float32) @ _syndrome_matrix(m)
+    out[:, :PARITY] = (counts.astype(np.int64) & 1).reshape(-1, PARITY, GF_M) @ BIT_WEIGHTS
+    out[:, PARITY] = comps.sum(axis=1, dtype=np.int64) & 1
     return out
 
 
@@ -119,14 +131,24 @@ def _berlekamp_massey(seq: np.ndarray) -> tuple[np.ndarray, np.ndarray]:
     return conn, length
 
 
+@lru_cache(maxsize=None)
+def _root_exponents(degree: int, count: int) -> np.ndarray:
+    """log of alpha^(-i*e) for every coefficient i up to degree and every e below count."""
+    e = np.arange(count)
+    out = (np.arange(degree + 1)[:, None] * (GF_ORDER - e)[None, :]) % GF_ORDER
+    out.flags.writeable = False
+    return out
+
+
 def _roots(conn: np.ndarray, degree: int, count: int) -> np.ndarray:
     """Boolean (lanes, count): the locator vanishes at alpha^(-e) for e below count."""
-    e = np.arange(count)
+    exponents = _root_exponents(degree, count)
+    logs = GF_LOG[conn]
     value = np.zeros((conn.shape[0], count), dtype=np.int64)
     for i in range(degree + 1):
-        coef = conn[:, i][:, None]
-        term = GF_EXP[(GF_LOG[coef] + (i * (GF_ORDER - e))[None, :] % GF_ORDER) % GF_ORDER]
-        value ^= np.where(coef == 0, 0, term)
+        # both logs are below GF_ORDER, and GF_EXP repeats, so the sum needs no reduction
+        term = GF_EXP[logs[:, i][:, None] + exponents[i][None, :]]
+        value ^= np.where(conn[:, i][:, None] == 0, 0, term)
     return value == 0
 
 
@@ -154,7 +176,9 @@ def decode(synd: np.ndarray, m: int, t: int, zero_column=None) -> DecodeResult:
     conn, length = _berlekamp_massey(seq)
     ok = length <= t
     # a root outside the shortened length leaves fewer than nu roots inside it
-    roots = _roots(conn[:, :t + 1], t, 2 * m - 1) & ok[:, None]
+    roots = np.zeros((lanes, 2 * m - 1), dtype=bool)
+    if ok.any():
+        roots[ok] = _roots(conn[ok, :t + 1], t, 2 * m - 1)
     ok &= roots.sum(axis=1) == length
     extra = (synd[:, PARITY] ^ (length & 1)).astype(bool)
     ok &= length + extra <= t
@@ -366,6 +390,7 @@ class WindowRun:
         self.capture = capture
         self.synd: dict[int, np.ndarray] = {}
         self.inflight: dict[tuple, list] = {}
+        self.outcomes = {False: {}, True: {}}  # (ok, positions) by syndrome row, per zero_column
         self.log = WindowLog(toggles=[] if trace else None, slots=[] if trace else None)
 
     # syndromes of pair b (rows of block b, columns of its predecessor), formed on first use
@@ -441,22 +466,34 @@ class WindowRun:
         if busy.size == 0:
             return []
         zero_column = self.blocks[b].pred == "zero"
-        res = decode(synd[busy], m, t, zero_column)
+        ok, positions = self.decode_rows(synd[busy], zero_column)
         self.log.decodes += busy.size
-        self.log.failures += int(np.count_nonzero(~res.ok))
+        self.log.failures += ok.count(False)
         if self.capture is not None:
             bits = self.component_bits(b, j0 + busy)
             for n_lane, lane in enumerate(busy):
                 self.capture.append(Capture(m, t, bits[n_lane].astype(np.uint8), synd[lane].copy(),
-                                            zero_column, bool(res.ok[n_lane]),
-                                            res.positions[n_lane], cycle))
+                                            zero_column, ok[n_lane], positions[n_lane], cycle))
         slot = []
         for n_lane, lane in enumerate(busy):
-            if res.ok[n_lane] and res.positions[n_lane]:
-                dec = Decode(b, j0 + int(lane), res.positions[n_lane], cycle, n, k)
+            if ok[n_lane] and positions[n_lane]:
+                dec = Decode(b, j0 + int(lane), positions[n_lane], cycle, n, k)
                 self.inflight.setdefault((b, dec.component), []).append(dec)
                 slot.append(dec)
         return slot
+
+    def decode_rows(self, synd: np.ndarray, zero_column: bool) -> tuple[list, list]:
+        # A component that fails is issued again in every pass with the same syndromes, so
+        # outcomes are kept by syndrome row and only new rows are decoded.
+        known = self.outcomes[zero_column]
+        keys = [row.tobytes() for row in synd]
+        new = [n for n, key in enumerate(keys) if key not in known]
+        if new:
+            res = decode(synd[new], self.m, self.t, zero_column)
+            for n_new, n in enumerate(new):
+                known[keys[n]] = (bool(res.ok[n_new]), res.positions[n_new])
+        outcomes = [known[key] for key in keys]
+        return [o[0] for o in outcomes], [o[1] for o in outcomes]
 
     def commit(self, cycle: int, slot: list) -> None:
         m = self.m
@@ -869,11 +906,12 @@ def _galois_bm_decode(seq: np.ndarray, m: int, t: int) -> list:
     gf = galois_field()
     out = [None] * len(seq)
     pending, coefs = [], []
+    field_rows = gf(seq)
     for n, row in enumerate(seq):
         if not row.any():
             out[n] = []
             continue
-        locator = galois.berlekamp_massey(gf(row), output="characteristic")
+        locator = galois.berlekamp_massey(field_rows[n], output="characteristic")
         if locator.degree > t:
             continue
         pending.append((n, int(locator.degree)))
@@ -934,7 +972,8 @@ def verify_captures(captures: list, method: str = "bm") -> tuple[list, dict]:
     field arithmetic, the parity checks of galois' BCH code, whose construction alone takes longer
     than a whole check. By unique decoding within t errors, galois' decoder returns the same word.
     Failed decodes are decoded again from their syndromes by galois, one run per distinct
-    syndrome.
+    syndrome. A component read again with the same bits, as a failed one is in every pass, has its
+    galois syndromes computed once.
     """
     mismatches = []
     stats = dict(decodes=len(captures), corrected=0, failed=0, distinct_failed=0)
@@ -942,23 +981,40 @@ def verify_captures(captures: list, method: str = "bm") -> tuple[list, dict]:
     for cap in captures:
         groups.setdefault((cap.m, cap.t), []).append(cap)
     for (m, t), caps in groups.items():
-        bits = np.stack([c.bits for c in caps])
-        seq = _galois_syndromes(bits, m, t)
-        parity = bits.sum(axis=1) & 1
+        # distinct component bits
+        row_of, rows = {}, []
+        inverse = np.empty(len(caps), dtype=np.int64)
         for n, cap in enumerate(caps):
-            stored = list(cap.stored[:t]) + [cap.stored[PARITY]]
-            expected = list(seq[n, 0::2]) + [parity[n]]
-            if [int(v) for v in stored] != [int(v) for v in expected]:
-                mismatches.append((cap, "stored syndrome differs from the component bits",
-                                   tuple(expected)))
+            index = row_of.setdefault(cap.bits.tobytes(), len(rows))
+            if index == len(rows):
+                rows.append(cap.bits)
+            inverse[n] = index
+        bits = np.stack(rows)
+        seq = _galois_syndromes(bits, m, t)[inverse]
+        parity = (bits.sum(axis=1) & 1)[inverse]
 
-        # corrected decodes
+        # stored syndromes
+        stored = np.stack([cap.stored for cap in caps])
+        differ = (stored[:, :t] != seq[:, 0::2]).any(axis=1) | (stored[:, PARITY] != parity)
+        for n in np.flatnonzero(differ):
+            expected = list(seq[n, 0::2]) + [parity[n]]
+            mismatches.append((caps[n], "stored syndrome differs from the component bits",
+                               tuple(expected)))
+
+        # corrected decodes, one corrected word per distinct bits and positions
         good = [n for n, c in enumerate(caps) if c.ok]
         if good:
-            fixed = bits[good].copy()
+            fixed_of, fixed = {}, []
+            fixed_index = np.empty(len(good), dtype=np.int64)
             for row, n in enumerate(good):
-                fixed[row, list(caps[n].positions)] ^= 1
-            residual = np.asarray(_galois_syndromes(fixed, m, t)).any(axis=1)
+                key = (int(inverse[n]), caps[n].positions)
+                index = fixed_of.setdefault(key, len(fixed))
+                if index == len(fixed):
+                    word = bits[inverse[n]].copy()
+                    word[list(caps[n].positions)] ^= 1
+                    fixed.append(word)
+                fixed_index[row] = index
+            residual = np.asarray(_galois_syndromes(np.stack(fixed), m, t)).any(axis=1)[fixed_index]
             for row, n in enumerate(good):
                 cap = caps[n]
                 pos = cap.positions
@@ -971,22 +1027,33 @@ def verify_captures(captures: list, method: str = "bm") -> tuple[list, dict]:
             stats["corrected"] += len(good)
 
         # failed decodes, one galois decode per distinct syndrome
+        row_keys = {}
+
+        def key(n: int) -> tuple:
+            row = int(inverse[n])
+            if row not in row_keys:
+                row_keys[row] = (tuple(int(v) for v in seq[n]), int(parity[n]))
+            return row_keys[row] + (caps[n].zero_column,)
+
         seen = {}
         failed = [n for n, c in enumerate(caps) if not c.ok]
         for n in failed:
-            seen.setdefault((tuple(int(v) for v in seq[n]), int(parity[n]), caps[n].zero_column), n)
+            seen.setdefault(key(n), n)
         keys = list(seen)
         if method == "bch":
             reference = [galois_reference(caps[seen[k]].bits, m, t, k[2], method) for k in keys]
         else:
-            found = _galois_bm_decode(seq[[seen[k] for k in keys]], m, t)
-            reference = [_apply_rules(f, k[1], m, t, k[2]) for f, k in zip(found, keys)]
+            # the syndromes alone decide galois' decode, the parity and zero column only its rules
+            first = {}
+            for k in keys:
+                first.setdefault(k[0], seen[k])
+            found = dict(zip(first, _galois_bm_decode(seq[list(first.values())], m, t)))
+            reference = [_apply_rules(found[k[0]], k[1], m, t, k[2]) for k in keys]
         outcome = dict(zip(keys, reference))
         for n in failed:
-            cap = caps[n]
-            result = outcome[(tuple(int(v) for v in seq[n]), int(parity[n]), cap.zero_column)]
+            result = outcome[key(n)]
             if result[0]:
-                mismatches.append((cap, "the model fails where galois decodes", result))
+                mismatches.append((caps[n], "the model fails where galois decodes", result))
         stats["failed"] += len(failed)
         stats["distinct_failed"] += len(seen)
     return mismatches, stats
