@@ -174,24 +174,28 @@ class HalfResult:
 def least_reliable(magnitude: np.ndarray) -> np.ndarray:
     """The four smallest magnitudes per line, the lower position first among equals."""
     key = magnitude.astype(np.int32) * N + np.arange(N)[None, :]
-    return np.argsort(key, axis=1)[:, :LRP]
+    # the keys are distinct, so taking the smallest four times gives the order of a full sort
+    lane = np.arange(key.shape[0])
+    out = np.empty((key.shape[0], LRP), dtype=np.intp)
+    for k in range(LRP):
+        out[:, k] = np.argmin(key, axis=1)
+        key[lane, out[:, k]] = np.iinfo(np.int32).max
+    return out
 
 
 def candidate_flips(lrp: np.ndarray, pattern_bits: np.ndarray, corrections: np.ndarray
                     ) -> np.ndarray:
     """(lines, 16, 256): where each candidate differs from the hard decisions."""
     lines = lrp.shape[0]
-    # position N collects unused slots
-    flips = np.zeros((lines, PATTERNS, N + 1), dtype=bool)
-    lane = np.arange(lines)[:, None]
-    pattern = np.arange(PATTERNS)[None, :]
+    # the last element collects unused slots
+    flat = np.zeros(lines * PATTERNS * N + 1, dtype=bool)
+    row = (np.arange(lines * PATTERNS) * N).reshape(lines, PATTERNS)
     for k in range(LRP):
-        column = np.where(pattern_bits[None, :, k], lrp[:, k:k + 1], N)
-        flips[lane, pattern, column] ^= True
+        flat[np.where(pattern_bits[None, :, k], row + lrp[:, k:k + 1], flat.size - 1)] ^= True
     for k in range(T + 1):
-        column = np.where(corrections[:, :, k] >= 0, corrections[:, :, k], N)
-        flips[lane, pattern, column] ^= True
-    return flips[:, :, :N]
+        column = corrections[:, :, k]
+        flat[np.where(column >= 0, row + column, flat.size - 1)] ^= True
+    return flat[:-1].reshape(lines, PATTERNS, N)
 
 
 def decode_lines(soft: np.ndarray, beta: int) -> HalfResult:
@@ -220,7 +224,18 @@ def decode_lines(soft: np.ndarray, beta: int) -> HalfResult:
 
     # candidates as flips against the hard decisions
     flips = candidate_flips(lrp, pattern_bits, corrections)
-    metric = (flips * magnitude[:, None, :]).sum(axis=2)
+    # The metric adds the magnitudes at the test positions and at the corrections, less twice
+    # those of a correction that undoes a test flip. The test positions of a line are distinct,
+    # and so are the corrections of a candidate.
+    rows = lane * N
+    used = corrections >= 0
+    test_magnitude = magnitude.reshape(-1)[rows + lrp]
+    correction_magnitude = np.where(used, magnitude.reshape(-1)[rows[:, :, None] + np.where(
+        used, corrections, 0)], 0)
+    undone = (corrections[:, :, :, None] == lrp[:, None, None, :]) & pattern_bits[None, :, None, :]
+    metric = (pattern_bits[None, :, :] * test_magnitude[:, None, :]).sum(axis=2, dtype=np.int64)
+    metric += correction_magnitude.sum(axis=2, dtype=np.int64)
+    metric -= 2 * (undone * test_magnitude[:, None, None, :]).sum(axis=(2, 3), dtype=np.int64)
     metric = np.where(ok, metric, NO_METRIC)
 
     # decision, lowest pattern among equal metrics
@@ -231,8 +246,17 @@ def decode_lines(soft: np.ndarray, beta: int) -> HalfResult:
     decision = hard ^ best_flips.astype(np.uint8)
 
     # competitor per bit
-    differs = flips ^ best_flips[:, None, :]
-    competitor = np.where(differs & ok[:, :, None], metric[:, :, None], NO_METRIC).min(axis=1)
+    # A candidate differs from the decision only at a test position or a correction, so the
+    # competitors are found at those positions alone and every other bit has none.
+    columns = np.concatenate([lrp, corrections.reshape(lines, PATTERNS * (T + 1))], axis=1)
+    at = np.where(columns >= 0, columns, 0)
+    candidate_rows = (lane * PATTERNS + np.arange(PATTERNS)[None, :]) * N
+    differs = (flips.reshape(-1)[candidate_rows[:, :, None] + at[:, None, :]]
+               ^ best_flips.reshape(-1)[rows + at][:, None, :])
+    found_at = np.where(differs & ok[:, :, None], metric[:, :, None], NO_METRIC).min(axis=1)
+    competitor = np.full((lines, N + 1), NO_METRIC, dtype=found_at.dtype)
+    competitor[lane, np.where(columns >= 0, columns, N)] = found_at
+    competitor = competitor[:, :N]
     sign = 1 - 2 * decision.astype(np.int32)
     with_competitor = sign * (competitor - best_metric[:, None]) - soft
     extrinsic = np.where(competitor < NO_METRIC, with_competitor, beta * sign)
