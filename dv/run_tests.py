@@ -18,13 +18,29 @@ MODEL = ROOT / "dv/model"
 
 # CHECK WORKERS
 # The checks run in worker processes that stay up for the whole list, because a new process compiles
-# the galois field arithmetic and builds the model tables again, about 10 s of processor time per HD
-# check. A worker gets the search path of a check run as a script, because with dv/ on the path the
-# dv/coverage folder stands in for the coverage package that numba imports.
+# the galois field arithmetic and builds the model tables again. The workers fork from this process
+# once it has imported the checks of the list and run their galois set-up (check_warmup), which
+# takes about 13 s of processor time for the HD checks and 10 s for the SD ones, and which every
+# worker spent on its own before. A worker gets the search path of a check run as a script, because
+# with dv/ on the path the dv/coverage folder stands in for the coverage package that numba imports.
+def worker_path() -> list:
+    here = Path(__file__).resolve().parent
+    return [str(MODEL)] + [path for path in sys.path if path and Path(path).resolve() != here]
+
+
 def start_worker():
     os.chdir(ROOT)
-    here = Path(__file__).resolve().parent
-    sys.path[:] = [str(MODEL)] + [path for path in sys.path if path and Path(path).resolve() != here]
+    sys.path[:] = worker_path()
+
+
+def start_checkers(kinds, jobs: int) -> ProcessPoolExecutor:
+    sys.path[:] = worker_path()
+    importlib.import_module("check_warmup").warm(sorted(kinds))
+    checkers = ProcessPoolExecutor(max_workers=jobs, mp_context=multiprocessing.get_context("fork"),
+                                   initializer=start_worker)
+    # The first task forks every worker now, before the threads that run the simulations start.
+    checkers.submit(os.getpid).result()
+    return checkers
 
 
 def run_check(kind, target, log_path):
@@ -136,8 +152,9 @@ def main():
     # every worker busy. A test without a recorded time may be long and starts with the first.
     durations = load_durations(args.durations)
     order = sorted(tests, key=lambda test: -durations.get(test[0], float("inf")))
-    spawn = multiprocessing.get_context("spawn")
-    with ProcessPoolExecutor(max_workers=args.jobs, mp_context=spawn, initializer=start_worker) as checkers, \
+    kinds = {re.match(r"\w+", check).group() for test in tests if test[2] != "none"
+             for check in test[2].split(",")}
+    with start_checkers(kinds, args.jobs) as checkers, \
             ThreadPoolExecutor(max_workers=args.jobs) as pool:
         done = {result[0]: result for result in
                 pool.map(lambda test: run_test(test, sim, build, Path(args.cases).resolve(), checkers), order)}

@@ -8,6 +8,7 @@ os.environ.setdefault("OMP_NUM_THREADS", "1")
 import argparse
 import sys
 from collections import Counter
+from functools import lru_cache
 from pathlib import Path
 
 import galois
@@ -30,39 +31,40 @@ def read_test_txt(path: Path) -> dict[str, str]:
 
 
 # INDEPENDENT SYNDROME CHECK
+# A worker runs many checks, and galois takes 0.2 to 0.4 s to build a code even once its field is
+# compiled, so each code is built once per process.
+@lru_cache(maxsize=None)
+def hd_code(t: int):
+    field = galois.GF(2**10, irreducible_poly="x^10 + x^3 + 1")
+    code = galois.BCH(1023, 1023 - 10 * t, extension_field=field)
+    if int(code.generator_poly) != mm.HD_GEN_POLY[t]:
+        raise RuntimeError(f"galois generator for t={t} differs from the specification")
+    return code
+
+
+@lru_cache(maxsize=1)
+def sd_code():
+    field = galois.GF(2**8, irreducible_poly="x^8 + x^4 + x^3 + x^2 + 1")
+    code = galois.BCH(255, 239, extension_field=field)
+    if int(code.generator_poly) != mm.SD_GEN_POLY:
+        raise RuntimeError("galois SD generator differs from the specification")
+    return code
+
+
 class SyndromeCheck:
     def __init__(self) -> None:
-        self._hd = {}
-        self._sd = None
         self.components = 0
-
-    def _hd_code(self, t: int):
-        if t not in self._hd:
-            field = galois.GF(2**10, irreducible_poly="x^10 + x^3 + 1")
-            code = galois.BCH(1023, 1023 - 10 * t, extension_field=field)
-            if int(code.generator_poly) != mm.HD_GEN_POLY[t]:
-                raise RuntimeError(f"galois generator for t={t} differs from the specification")
-            self._hd[t] = code
-        return self._hd[t]
-
-    def _sd_code(self):
-        if self._sd is None:
-            field = galois.GF(2**8, irreducible_poly="x^8 + x^4 + x^3 + x^2 + 1")
-            self._sd = galois.BCH(255, 239, extension_field=field)
-            if int(self._sd.generator_poly) != mm.SD_GEN_POLY:
-                raise RuntimeError("galois SD generator differs from the specification")
-        return self._sd
 
     def hd(self, prev_block, block, t: int) -> list[int]:
         m = block.shape[0]
         prev = np.zeros((m, m), np.uint8) if prev_block is None else prev_block
         comps = np.concatenate([prev.T, block], axis=1)
-        bad = np.asarray(self._hd_code(t).detect(comps[:, :2 * m - 1])) | (comps.sum(axis=1) & 1 == 1)
+        bad = np.asarray(hd_code(t).detect(comps[:, :2 * m - 1])) | (comps.sum(axis=1) & 1 == 1)
         self.components += m
         return np.flatnonzero(bad).tolist()
 
     def sd(self, block) -> list[int]:
-        code = self._sd_code()
+        code = sd_code()
         lines = np.concatenate([block, block.T])
         bad = np.asarray(code.detect(lines[:, :255])) | (lines.sum(axis=1) & 1 == 1)
         self.components += len(lines)
