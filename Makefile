@@ -450,6 +450,11 @@ FORMAL_RTL_tx_ingress := rtl/msn_pkg.sv rtl/ram/msn_ram_1r1w.sv rtl/msn_tx_ingre
 FORMAL_RTL_rx_latency := rtl/msn_pkg.sv rtl/msn_rx_latency.sv
 FORMAL_RTL_beat_skid := rtl/msn_pkg.sv rtl/msn_beat_skid.sv
 
+# The harnesses compile at -O0, because none runs for more than a few seconds. At Verilator's default
+# -Os the syndrome store harness took 53 s of processor time to build and 1 s to run, against 32 s
+# and 3 s at -O0.
+FORMAL_SIM_OPTS := -MAKEFLAGS "-j$(JOBS) OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
 .PHONY: formal-tools
 
 formal: formal-tools $(addprefix formal-sim-,$(FORMAL_UNITS)) $(addprefix formal-prove-,$(FORMAL_UNITS))
@@ -459,7 +464,7 @@ formal-tools:
 
 formal-sim-%: formal-tools
 	mkdir -p $(BUILD)/formal/$*
-	$(VERILATOR_SIM) $(FORMAL_RTL_$*) dv/formal/msn_fv_$*.sv dv/formal/tb_msn_fv_$*.sv \
+	$(VERILATOR_SIM) $(FORMAL_SIM_OPTS) $(FORMAL_RTL_$*) dv/formal/msn_fv_$*.sv dv/formal/tb_msn_fv_$*.sv \
 	  --top-module tb_msn_fv_$* -Mdir $(BUILD)/formal/$*/sim > $(BUILD)/formal/$*/sim_build.log 2>&1 \
 	  || { tail -20 $(BUILD)/formal/$*/sim_build.log; exit 1; }
 	$(BUILD)/formal/$*/sim/Vtb_msn_fv_$* +verilator+rand+reset+2 +verilator+seed+1 > $(BUILD)/formal/$*/sim.log \
