@@ -33,7 +33,7 @@ ROW_SECONDS = {
     "tb_msn_hd_window": 120,
     "tb_msn_hd_encoder": 60,
 }
-PROOF_SECONDS = {"M20": 200, "M47": 180, "M08": 170, "M31": 30}
+PROOF_SECONDS = {"M20": 230, "M47": 150, "M08": 20, "M31": 30}
 
 # Peak memory in GB and compile jobs of a row. A row starts only while the rows running with it stay
 # within the memory given to the runner.

@@ -10,13 +10,8 @@ prep -top msn_sd_enc_column
 [collect *]
 join *by_beat
 
-# The remainder XOR trees defeat the SAT strategy, and ABC proves them after structural hashing
-[strategy xor]
+# ABC proves every partition after structural hashing. With the SAT strategy on all but the remainder
+# XOR trees, the proof took 300 s of processor time, against 190 s.
+[strategy abc]
 use sby
 engine abc pdr
-apply msn_sd_enc_column.remainder_in
-apply msn_sd_enc_column.remainder_nxt
-
-[strategy sat]
-use sat
-depth 5

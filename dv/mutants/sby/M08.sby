@@ -4,7 +4,7 @@ depth 3
 timeout 3600
 
 [engines]
-smtbmc bitwuzla
+smtbmc z3
 
 [script]
 read_slang -D SYNTHESIS @GOLD@/rtl/msn_pkg.sv @GOLD@/rtl/msn_sd_pkg.sv @GOLD@/rtl/msn_tx_ingress.sv -y @GOLD@/rtl -y @GOLD@/rtl/ram --libext .sv --top msn_tx_ingress

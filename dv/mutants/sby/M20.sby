@@ -8,7 +8,7 @@ depth 2
 timeout 3600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 hd: read_slang -D SYNTHESIS -G BUILD_SD=0 @GOLD@/rtl/msn_pkg.sv @GOLD@/rtl/msn_sd_pkg.sv @GOLD@/rtl/msn_rx_aligner.sv -y @GOLD@/rtl -y @GOLD@/rtl/ram --libext .sv --top msn_rx_aligner

@@ -40,13 +40,17 @@ PROOFS = {
             **{f"queue_r[{8191 - 1024 * entry}:{7168 - 1024 * entry}]": f"gold_queue_count_r <= 4'd{entry}"
                for entry in range(8)},
         },
-        # Bitwuzla proves this row in minutes, where yices took more than ten.
+        # z3 proves this row in about 20 s of processor time, where bitwuzla took 150 s and yices
+        # more than ten minutes.
         "depth": 3,
-        "solver": "bitwuzla",
+        "solver": "z3",
     },
     "M20": {
         "params": BOTH_BUILDS,
         "lemmas": {f"check_en_r{stage}": f"!gold_valid_r{stage}" for stage in (2, 3, 4)},
+        # Run side by side, bitwuzla took 290 s of processor time and yices 320 s, most of both in
+        # Yosys.
+        "solver": "bitwuzla",
     },
     "M21": {"params": BOTH_BUILDS, "qualified": {"o_info_tag": "gold_o_info_valid"}},
     "M22": {
@@ -101,12 +105,51 @@ def elaborate(tree, top, param, proof, registers=True, copy="gold"):
 
 def ports(top, param, proof, registers=True, copy="gold"):
     """Port directions and widths of the elaborated original module."""
+    key = (top, param, json.dumps(proof, sort_keys=True))
+    if key not in LISTINGS:
+        LISTINGS[key] = listings(top, param, proof)
+    return LISTINGS[key][registers, copy]
+
+
+LISTINGS = {}
+
+
+def listings(top, param, proof):
+    """Port listings of every form of the module that its miter needs, from one run of Yosys. The
+    forms share the reading and flattening of the module, which take most of the time, so each
+    shared step runs once and the forms branch from saved copies of the design."""
+    forms = [(True, "gold")] + ([(False, "gold"), (True, "gate")] if "lemmas" in proof else [])
     with tempfile.TemporaryDirectory() as folder:
-        netlist = Path(folder) / "ports.json"
-        script = elaborate(ROOT, top, param, proof, registers, copy) + [f"write_json -noscopeinfo {netlist}"]
-        subprocess.run(["yosys", "-q", "-p", "; ".join(script)], check=True, capture_output=True, text=True)
-        module = json.loads(netlist.read_text())["modules"][top]
-    return [(name, port["direction"], len(port["bits"])) for name, port in module["ports"].items()]
+        outputs = {form: Path(folder) / f"ports_{index}.json" for index, form in enumerate(forms)}
+        # Only the ports are written, because the whole netlist takes seconds to write.
+        scripts = [elaborate(ROOT, top, param, proof, *form)
+                   + ["delete t:*", f"write_json -noscopeinfo {outputs[form]}"] for form in forms]
+        subprocess.run(["yosys", "-q", "-p", "; ".join(branches(scripts))], check=True, capture_output=True,
+                       text=True)
+        found = {}
+        for form, path in outputs.items():
+            listed = json.loads(path.read_text())["modules"][top]["ports"]
+            found[form] = [(name, port["direction"], len(port["bits"])) for name, port in listed.items()]
+    return found
+
+
+def branches(scripts, depth=0):
+    """One script that runs each of the given scripts, running their common steps once."""
+    common = 0
+    while all(len(script) > common and script[common] == scripts[0][common] for script in scripts):
+        common += 1
+    commands = scripts[0][:common]
+    groups = {}
+    for script in scripts:
+        if len(script) > common:
+            groups.setdefault(script[common], []).append(script[common:])
+    if len(groups) > 1:
+        commands.append(f"design -save branch{depth}")
+    for index, group in enumerate(groups.values()):
+        if index > 0:
+            commands.append(f"design -load branch{depth}")
+        commands += branches(group, depth + 1)
+    return commands
 
 
 def width(bits):
