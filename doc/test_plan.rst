@@ -1034,19 +1034,12 @@ exactly these runs.
      - 1,131 of 1,139 (99.3%)
      - 52 of 52
 
-The last full ``make regress`` ran on the present RTL, two tests at a time on
-an 8-core machine shared with synthesis and layout jobs, and took 1 hour
-48 minutes after 13 minutes of builds. Its results below are against the
-present models. The SD model's BIP-8 pairing changed after that run, so
-``sd_dec_3p0`` and ``sd_dec_3p0_s2`` were run again, and the other SD tests
-that check against the model were checked again on their dumps. Two HD tests
-joined the regression after that run (``rx_lock_straddle_833`` and
-``rx_srst_256_4``). They first failed, on the HD model's lock frame and on
-the fixed delivery limit of ``rx_srst``, and pass with the mended model and
-testbench. The HD model change was checked by running again every
-``rx_srst``, ``rx_lock``, ``rx_loopback``, ``rx_case`` and ``rst`` test of the
-CI and regression lists, with ``rx_rate_256_2`` and ``dec_256_2_2e3``, which
-pass. The table counts the tests of the last full run.
+The last full ``make regress`` ran on the present RTL, three tests at a time
+on an 8-core machine shared with synthesis, layout and other builds. It took
+2 hours 45 minutes after 45 minutes of builds, and no design assertion fired
+in any test. The models and checks were made faster after that run. On the
+dumps of every CI test and of 74 regression tests the faster checks print the
+same lines and verdicts as those of the run.
 
 .. list-table::
    :header-rows: 1
@@ -1057,8 +1050,8 @@ pass. The table counts the tests of the last full run.
      - Passed
      - Failed
    * - HD (``tests.txt``, ``tests_regress.txt``, ``tests_dec_full.txt``)
-     - 161
-     - 161
+     - 163
+     - 163
      - 0
    * - SD (``tests_sd.txt``, ``tests_sd_regress.txt``)
      - 50
