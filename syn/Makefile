@@ -135,6 +135,9 @@ $(foreach unit,msn_hd_window_plane msn_hd_window_band msn_hd_window, \
 # therefore buffered in the same way, the group also on its inputs, and the group model is
 # written after its repair.
 $(foreach unit,msn_hd_synd_group msn_hd_syndrome_store,$(eval REPAIR_ARGS_$(unit) := -pre_placement))
+# Without placement, repair_design left the 300 fF reset net of the engine array model on the
+# decoder's input buffer (a 2,163 ps slew), so the decoder is buffered in the same way.
+REPAIR_ARGS_msn_hd_decoder := -pre_placement
 LEF_DIR := $(FLOW_HOME)/platforms/asap7/lef
 REPAIR_LEFS := $(LEF_DIR)/asap7_tech_1x_201209.lef $(LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef \
   $(LEF_DIR)/fakeregfile_128x64.lef
