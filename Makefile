@@ -48,6 +48,11 @@ endif
 UNIT_CACHE_OPTS := --output-groups 0
 UNIT_OPTS += $(UNIT_CACHE_OPTS)
 
+# The HD unit testbenches split generated functions past 2,000 statements. Verilator kept the copy
+# of the 512 stored syndromes in the syndrome store testbench as one function, which took 190 s to
+# compile at -O1.
+HD_UNIT_SPLIT := --output-split-cfuncs 2000
+
 # The 64 engines of the HD top-level testbench are verilated and compiled once (rtl/msn_hd_sim.vlt).
 # Verilator 5.052 compiles a marked module with parameters again for every instance, so the engine
 # takes its tag width from the scheduler package and has no parameters. The engine array testbench
@@ -217,7 +222,7 @@ $(BUILD)/unit/tb_msn_hd_window_e16/run.ok: dv/tb/unit/tb_msn_hd_window.sv $(wild
     $(COV_DEPS)
 	mkdir -p $(BUILD)/unit/tb_msn_hd_window_e16
 	rm -f $(BUILD)/unit/tb_msn_hd_window_e16/coverage*.dat
-	$(VERILATOR_TB) $(UNIT_OPTS) -f $(HD_F) $< --top-module tb_msn_hd_window -GENGINES=16 \
+	$(VERILATOR_TB) $(UNIT_OPTS) $(HD_UNIT_SPLIT) -f $(HD_F) $< --top-module tb_msn_hd_window -GENGINES=16 \
 	  -Mdir $(BUILD)/unit/tb_msn_hd_window_e16 > $(BUILD)/unit/tb_msn_hd_window_e16/build.log
 	$(BUILD)/unit/tb_msn_hd_window_e16/Vtb_msn_hd_window +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
 	  | tee $(BUILD)/unit/tb_msn_hd_window_e16/run.log
@@ -226,16 +231,20 @@ $(BUILD)/unit/tb_msn_hd_window_e16/run.ok: dv/tb/unit/tb_msn_hd_window.sv $(wild
 
 # The engine array testbench is verilated flat, with its 16 engines kept as one C++ class instead of
 # being inlined 16 times (rtl/msn_hd_array_sim.vlt). Verilator writes the C++ and exits before the
-# compile, which would otherwise run beside its 1.8 GB.
+# compile, which would otherwise run beside its 1.8 GB. Its testbench processes compile at -O0
+# (dv/tb/unit/process_opt.mk), because gcc took 250 s over their coroutines at -O1, against 19 s
+# more of simulation at -O0.
 ARRAY_BUILD := $(BUILD)/unit/tb_msn_hd_engine_array
+ARRAY_PROCESS_MK := dv/tb/unit/process_opt.mk
 
 $(ARRAY_BUILD)/run.ok: dv/tb/unit/tb_msn_hd_engine_array.sv rtl/msn_hd_array_sim.vlt $(wildcard rtl/*.sv rtl/*/*.sv) \
-    $(HD_F) $(COV_DEPS)
+    $(HD_F) $(ARRAY_PROCESS_MK) $(COV_DEPS)
 	mkdir -p $(ARRAY_BUILD)
 	rm -f $(ARRAY_BUILD)/coverage*.dat
-	$(VERILATOR_HIER) rtl/msn_hd_array_sim.vlt $(UNIT_CACHE_OPTS) -f $(HD_F) $< --top-module tb_msn_hd_engine_array \
-	  -Mdir $(ARRAY_BUILD) > $(ARRAY_BUILD)/build.log
-	$(MAKE) -C $(ARRAY_BUILD) -f Vtb_msn_hd_engine_array.mk -j$(JOBS) $(UNIT_CXX_OPTS) >> $(ARRAY_BUILD)/build.log
+	$(VERILATOR_HIER) rtl/msn_hd_array_sim.vlt $(UNIT_CACHE_OPTS) $(HD_UNIT_SPLIT) -f $(HD_F) $< \
+	  --top-module tb_msn_hd_engine_array -Mdir $(ARRAY_BUILD) > $(ARRAY_BUILD)/build.log
+	$(MAKE) -C $(ARRAY_BUILD) -f Vtb_msn_hd_engine_array.mk -f $(abspath $(ARRAY_PROCESS_MK)) -j$(JOBS) \
+	  $(UNIT_CXX_OPTS) >> $(ARRAY_BUILD)/build.log
 	$(ARRAY_BUILD)/Vtb_msn_hd_engine_array +verilator+rand+reset+2 +verilator+seed+1 +seed=1 | tee $(ARRAY_BUILD)/run.log
 	grep -q "^TEST PASSED" $(ARRAY_BUILD)/run.log
 	touch $@
@@ -243,7 +252,8 @@ $(ARRAY_BUILD)/run.ok: dv/tb/unit/tb_msn_hd_engine_array.sv rtl/msn_hd_array_sim
 $(BUILD)/unit/%/run.ok: dv/tb/unit/%.sv $(wildcard rtl/*.sv rtl/*/*.sv) $(HD_F) $(COV_DEPS)
 	mkdir -p $(BUILD)/unit/$*
 	rm -f $(BUILD)/unit/$*/coverage*.dat
-	$(VERILATOR_TB) $(UNIT_OPTS) -f $(HD_F) $< --top-module $* -Mdir $(BUILD)/unit/$* > $(BUILD)/unit/$*/build.log
+	$(VERILATOR_TB) $(UNIT_OPTS) $(HD_UNIT_SPLIT) -f $(HD_F) $< --top-module $* -Mdir $(BUILD)/unit/$* \
+	  > $(BUILD)/unit/$*/build.log
 	$(BUILD)/unit/$*/V$* +verilator+rand+reset+2 +verilator+seed+1 +seed=1 | tee $(BUILD)/unit/$*/run.log
 	grep -q "^TEST PASSED" $(BUILD)/unit/$*/run.log
 	touch $@
