@@ -412,7 +412,7 @@ any test that fails.
        ``make synth UNITS=msn_hd_synd_commit`` gives the commit unit 544,692
        cells and 711 ps of slack, and ``make synth
        UNITS=msn_hd_syndrome_store`` gives the whole store 537 ps after
-       repair (47 ps before).
+       repair (60 ps before), with the block reset timed.
    * - R6-3
      - Every unit is timed on its own with 30% of the period on each port, so
        a path that crosses units is never timed with its real driver and
@@ -436,9 +436,7 @@ any test that fails.
        counter outputs are timed end to end.
      - ``tx_*``, ``rx_srst``, ``rx_rate_*`` and the SD rate, transmit reset
        and commit tests, and ``make formal`` (beat slice). ``make synth
-       BUILD_SD=1 UNITS=msn_fec_sd`` found no failing path in a run that left
-       the block reset out of timing, with 978 ps on the worst path between
-       units (``o_pop`` into the ingress queue). The
-       HD top (``make synth UNITS=msn_fec_hd``) has not been timed yet, so the
-       paths between HD units are timed only with the 30% port budgets
-       (known issues, Synthesis, layout and netlists).
+       BUILD_SD=1 UNITS=msn_fec_sd`` and ``make synth UNITS=msn_fec_hd``
+       found no failing path with the block reset timed, with 978 ps (SD,
+       ``o_pop`` into the ingress queue) and 833 ps (HD, the deframer's
+       ``o_beat`` into the decoder) on the worst path between units.

@@ -78,41 +78,49 @@ once and linked into the parent for timing, and one with many instances is
 linked as the timing model of its own netlist (model in the table). The store
 group and the store shell are cut into slices before ABC maps them
 (``syn/synth_partition.tcl``, ``syn/synth_slices.tcl``). These runs take from
-minutes to about an hour each and up to 6 GB. The whole store takes 2 hours
-4 minutes with its group.
+minutes to about an hour each and up to 6.5 GB. The whole store takes about
+two hours with its group and commit unit.
 
-The conflict record, engine array and window rows come from runs with the
-block reset timed, ``make synth UNITS=msn_hd_engine_array`` (31 minutes,
-6.1 GB) and ``make synth UNITS=msn_hd_window`` (47 minutes). The array's
-worst path from ``i_rst_n`` meets by 1,278 ps. The store rows come from a run
-that left the block reset out of timing (known issues).
+Every row comes from runs with the block reset timed. The store, the window
+and the engine array with the conflict record ran in one ``make synth
+UNITS="msn_hd_syndrome_store msn_hd_window msn_hd_engine_array"``, which took
+3 hours 57 minutes and at most 6.5 GB on a machine shared with a regression
+and a layout. The decoder then links the four units as port models and is
+timed by ``make synth UNITS=msn_fec_hd`` (Top level).
 
-==========================  ======================================================================  =========  =======  ======  ================  =====================================================================================================================  ===========================================================================
-Unit                        Black boxes                                                             Cells      Flops    Macros  Worst slack (ps)  Worst path                                                                                                             Make target
-==========================  ======================================================================  =========  =======  ======  ================  =====================================================================================================================  ===========================================================================
-``msn_hd_conflict_record``  none                                                                    83,818     0        0       894               ``i_valid`` to ``o_record``, 30 levels                                                                                 ``make synth UNITS=msn_hd_conflict_record``
-``msn_hd_engine_array``     ``msn_hd_engine`` (model), ``msn_hd_conflict_record``                   3,130,746  133,511  0       84                ``i_flush`` to ``slot_record`` of record 1, 34 levels (register to register 682)                                       ``make synth UNITS=msn_hd_engine_array``
-``msn_hd_synd_group``       none                                                                    667,427    23,616   0       582               ``i_cross_column_enable`` to a slot register, 21 levels, after repair with input buffers (register to register 1,896)  ``make synth UNITS=msn_hd_syndrome_store``
-``msn_hd_synd_commit``      none                                                                    544,692    5,866    0       711               ``o_valid`` register to ``o_row_hits``, 11 levels (register to register 1,917)                                         ``make synth UNITS=msn_hd_synd_commit``
-``msn_hd_syndrome_store``   ``msn_hd_synd_group`` (model), ``msn_hd_synd_commit`` (model)           6,675,221  200,174  0       537               after repair, a commit unit hit port to a group input                                                                  ``make synth UNITS=msn_hd_syndrome_store``
-``msn_hd_window_bank``      none                                                                    607        104      1       1,186             ``i_commit_rd`` to ``valid_r``, 11 levels (register to register 1,853)                                                 ``make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"``
-``msn_hd_window_plane``     ``msn_hd_window_bank`` (model)                                          631,057    106,508  1,024   1,185             ``i_clear_slot`` to a bank clear input, 6 levels (register to register 1,721)                                          the same
-``msn_hd_window_band_row``  none                                                                    20,153     1,024    0       1,139             ``i_land_band`` to a band register, 10 levels (register to register 1,942)                                             the same
-``msn_hd_window_band``      ``msn_hd_window_band_row`` (model)                                      1,290,293  65,594   0       675               ``i_release`` to ``o_col_fill_en``, 5 levels (register to register 1,573)                                              the same
-``msn_hd_window_out``       none                                                                    290,540    13,023   0       885               ``row_r`` to ``o_release``, 13 levels (register to register 1,049)                                                     the same
-``msn_hd_window``           ``msn_hd_window_plane``, ``msn_hd_window_band``, ``msn_hd_window_out``  3,357,883  306,544  2,368   853               ``u_out/row_r`` to the fill read enable of a column plane bank, 30 levels (register to register)                       the same
-==========================  ======================================================================  =========  =======  ======  ================  =====================================================================================================================  ===========================================================================
+==========================  ======================================================================  ==========  =======  ======  ================  =====================================================================================================================  ===========================================================================
+Unit                        Black boxes                                                             Cells       Flops    Macros  Worst slack (ps)  Worst path                                                                                                             Make target
+==========================  ======================================================================  ==========  =======  ======  ================  =====================================================================================================================  ===========================================================================
+``msn_hd_conflict_record``  none                                                                    83,818      0        0       894               ``i_valid`` to ``o_record``, 30 levels                                                                                 ``make synth UNITS=msn_hd_conflict_record``
+``msn_hd_engine_array``     ``msn_hd_engine`` (model), ``msn_hd_conflict_record``                   3,130,746   133,511  0       84                ``i_flush`` to ``slot_record`` of record 1, 34 levels (register to register 682)                                       ``make synth UNITS=msn_hd_engine_array``
+``msn_hd_synd_group``       none                                                                    667,427     23,616   0       582               ``i_cross_column_enable`` to a slot register, 21 levels, after repair with input buffers (register to register 1,896)  ``make synth UNITS=msn_hd_syndrome_store``
+``msn_hd_synd_commit``      none                                                                    544,692     5,866    0       711               ``o_valid`` register to ``o_row_hits``, 11 levels (register to register 1,917)                                         ``make synth UNITS=msn_hd_synd_commit``
+``msn_hd_syndrome_store``   ``msn_hd_synd_group`` (model), ``msn_hd_synd_commit`` (model)           6,674,931   200,174  0       537               after repair, a commit unit hit port to a group input                                                                  ``make synth UNITS=msn_hd_syndrome_store``
+``msn_hd_window_bank``      none                                                                    607         104      1       1,186             ``i_commit_rd`` to ``valid_r``, 11 levels (register to register 1,853)                                                 ``make synth UNITS="msn_hd_window_plane msn_hd_window_band msn_hd_window"``
+``msn_hd_window_plane``     ``msn_hd_window_bank`` (model)                                          631,057     106,508  1,024   1,185             ``i_clear_slot`` to a bank clear input, 6 levels (register to register 1,721)                                          the same
+``msn_hd_window_band_row``  none                                                                    20,153      1,024    0       1,139             ``i_land_band`` to a band register, 10 levels (register to register 1,942)                                             the same
+``msn_hd_window_band``      ``msn_hd_window_band_row`` (model)                                      1,290,293   65,594   0       675               ``i_release`` to ``o_col_fill_en``, 5 levels (register to register 1,573)                                              the same
+``msn_hd_window_out``       none                                                                    290,540     13,023   0       885               ``row_r`` to ``o_release``, 13 levels (register to register 1,049)                                                     the same
+``msn_hd_window``           ``msn_hd_window_plane``, ``msn_hd_window_band``, ``msn_hd_window_out``  3,357,883   306,544  2,368   853               ``u_out/row_r`` to the fill read enable of a column plane bank, 30 levels (register to register)                       the same
+``msn_hd_decoder``          the scheduler, store, engine array and window (models)                  13,172,342  641,113  2,368   334               after repair, ``i_beat`` through the scheduler model to ``o_cfg_take`` (register to register 661)                      ``make synth UNITS=msn_fec_hd``
+==========================  ======================================================================  ==========  =======  ======  ================  =====================================================================================================================  ===========================================================================
 
 * The conflict record is combinational and has no port budget, so its slack
   is the period less its delay, from the timing step of its own target. Its
   synthesis takes 15 minutes and 1.3 GB. The engine array times it again
   from register to register.
 * The engine array meets the period by 84 ps on the flush input with its
-  port budget through a conflict record. The top level must check that
-  budget.
-* Before repair the syndrome store meets the period by only 47 ps, because
+  port budget through a conflict record. The decoder drives that input from
+  a register, and there the path meets by 661 ps.
+* Repaired without placement, the decoder left the 300 fF reset net of the
+  engine array model on one input buffer and missed by 141 ps, so it is
+  repaired with ``-pre_placement`` like the store and the window. The repair
+  then inserts 37 buffers. With its 30% input budget the block reset meets
+  by 957 ps into the window, 1,064 ps into the engine array, 1,205 ps into
+  the scheduler and 1,216 ps into the store.
+* Before repair the syndrome store meets the period by only 60 ps, because
   one ``check_mask_r`` bit of a check slice drives 1,140 pins through a
-  single buffer. OpenROAD ``repair_design -pre_placement`` inserts 36,758
+  single buffer. OpenROAD ``repair_design -pre_placement`` inserts 36,779
   buffers, and the store then meets by 537 ps. In the commit unit the
   ``o_valid`` register drives 242 pins with a 495 ps slew.
 * ABC drives the inverted clear of a slot, which feeds all 64 index units of
@@ -193,19 +201,40 @@ left to layout.
 Top             Cells         Flops    Macros  Worst slack (ps)  Worst path                                          Worst path between units (ps)                                         Make target
 ==============  ============  =======  ======  ================  ==================================================  ====================================================================  ==========================================
 ``msn_fec_sd``  7,153,064     679,697  738     513               ``i_paddr`` through ``msn_regs`` to ``o_pslverr``   978, frame builder register through ``o_pop`` into the ingress queue  ``make synth BUILD_SD=1 UNITS=msn_fec_sd``
-``msn_fec_hd``  not finished                                                                                                                                                               ``make synth UNITS=msn_fec_hd``
+``msn_fec_hd``  14,801,918    797,591  2,466   486               ``i_paddr`` through ``msn_regs`` to ``o_prdata``    833, deframer register through ``o_beat`` into the decoder            ``make synth UNITS=msn_fec_hd``
 ==============  ============  =======  ======  ================  ==================================================  ====================================================================  ==========================================
 
 In the SD top the block reset meets by 1,538 ps from ``i_rst_n`` to the 13
 copy registers and by 1,406 ps or more from each copy into its unit (the
 decoder's). The port gate of ``o_irq`` is its worst path from ``i_rst_n``
-(861 ps). The HD top has no timing figure. Its run needs the netlists and models of the
-window, the scheduler and the decoder first, and it has not finished, so the
-paths between HD units are timed only against the 30% port budget of each
-unit (known issues, Synthesis, layout and netlists).
+(861 ps).
 
-The paths between SD units that the design review names (R6-3) all meet in
-``make synth BUILD_SD=1 UNITS=msn_fec_sd``:
+In the HD top the block reset meets by 1,538 ps from ``i_rst_n`` to the 13
+copy registers and by 1,160 ps or more from each copy (the register block's
+copy, through the block to ``o_prdata``). The decoder's copy meets by
+1,534 ps. Its run, ``make synth UNITS=msn_fec_hd``, needs every HD
+unit synthesized first. We ran the three large units and the small units as
+two ``make synth`` runs side by side, and then ``make synth
+UNITS=msn_fec_hd``, which found their reports and netlists up to date,
+synthesized and repaired the decoder, timed the top and passed every one of
+its 26 unit reports.
+
+The paths between units that the design review names (R6-3) all meet in
+``make synth BUILD_SD=1 UNITS=msn_fec_sd`` and ``make synth
+UNITS=msn_fec_hd``. In the HD top each figure is the worst path through the
+named pin:
+
+========================================  ===========================================  ==========
+Path                                      HD end point                                 Slack (ps)
+========================================  ===========================================  ==========
+Frame builder ``o_pop``                   ingress queue (``i_pop``)                    978
+Register block ``o_rx_srst``              decoder ``i_srst``                           1,106
+Encoder ``o_beat_ready``                  frame builder ``i_beat_ready``               1,555
+Deframer ``o_beat_valid``                 decoder ``i_beat_valid``                     968
+Aligner ``o_frame_start``                 deframer ``i_frame_start``                   1,560
+========================================  ===========================================  ==========
+
+In the SD top:
 
 =======================================================================================================================================  ==========
 Path                                                                                                                                     Slack (ps)
@@ -300,9 +329,10 @@ the shared units are not laid out either.
 =========================  =====================  =============================================================================================
 Unit                       Cells                  Laid out in its place
 =========================  =====================  =============================================================================================
-``msn_fec_hd``             not synthesized whole  none
+``msn_fec_hd``             14,801,918             none
 ``msn_fec_sd``             7,153,064              none
-``msn_hd_syndrome_store``  6,675,221              none
+``msn_hd_decoder``         13,172,342             none
+``msn_hd_syndrome_store``  6,674,931              none
 ``msn_hd_synd_group``      667,427                ``msn_hd_synd_group_e1``
 ``msn_hd_synd_commit``     544,692                none
 ``msn_hd_engine_array``    3,130,746              ``msn_hd_engine``, ``msn_hd_conflict_record``

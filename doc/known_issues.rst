@@ -8,19 +8,6 @@ present, and ``dv/tests/known_failures.txt`` lists none.
 Synthesis, layout and netlists
 ------------------------------
 
-* The HD top is not timed, because ``make synth UNITS=msn_fec_hd`` has not
-  finished, so paths between HD units are checked only against 30% budgets.
-* The block reset is not timed in the syndrome store, and its rows come from
-  a run that left it out. ``make synth UNITS=msn_hd_syndrome_store`` with the
-  reset timed was stopped in the commit unit's mapping after 2 hours 35
-  minutes on a loaded machine. Its store group had been timed, before repair,
-  at 488 ps (``i_clear`` to a slice output, 619,238 cells).
-* ``make synth`` gives unit inputs no driving cell, so the load of a black box
-  pin on a unit input counts only in the parent's run. The engine array's
-  ``i_rst_n`` has 68 pins (about 300 fF). Timed by hand in OpenSTA with a
-  ``DFFHQNx1`` as its driver, outside ``make synth``, it misses by 1,166 ps.
-  Its parent, the HD decoder, is repaired before it is
-  timed, like the SD decoder, but it has not been run.
 * The tops and the units above about 60,000 cells are not laid out, because
   a layout on the 24 GB build machine holds no more. The receive latency
   unit, the PRBS checker and the SD shared units are not in the layout list.
@@ -31,9 +18,10 @@ Synthesis, layout and netlists
   group has no module for one index unit. Its parity trees take one engine.
 * The layout SDC puts 100 ps of parent clock latency in each minimum input
   delay, because without it short input paths miss hold behind the clock tree.
-* ``make synth`` is before placement with ideal clocks. Wire delay will eat
-  into the 84 ps of the engine array on ``i_flush``, and placement will
-  change the buffer trees that the store group and window units need.
+* ``make synth`` is before placement with ideal clocks. Placement will
+  change the buffer trees that the store group and window units need. A unit
+  input load counts only in the parent's run, because a unit's own run gives
+  its inputs no driving cell, and the tops are not repaired.
 * Before layout, hold is not reported at unit inputs (one path delay limit,
   because OpenSTA does not finish with a delay per port) or timed between a
   decoder and its neighbours (port models have no hold arcs).
