@@ -50,7 +50,8 @@ UNIT_OPTS += $(UNIT_CACHE_OPTS)
 
 # The HD unit testbenches split generated functions past 2,000 statements. Verilator kept the copy
 # of the 512 stored syndromes in the syndrome store testbench as one function, which took 190 s to
-# compile at -O1.
+# compile at -O1. With the split that build took 490 s of processor time instead of 750 s, with the
+# same coverage database. A split at 500 statements was about as fast and one at 5,000 slower.
 HD_UNIT_SPLIT := --output-split-cfuncs 2000
 
 # The 64 engines of the HD top-level testbench are verilated and compiled once (rtl/msn_hd_sim.vlt).
@@ -231,9 +232,10 @@ $(BUILD)/unit/tb_msn_hd_window_e16/run.ok: dv/tb/unit/tb_msn_hd_window.sv $(wild
 
 # The engine array testbench is verilated flat, with its 16 engines kept as one C++ class instead of
 # being inlined 16 times (rtl/msn_hd_array_sim.vlt). Verilator writes the C++ and exits before the
-# compile, which would otherwise run beside its 1.8 GB. Its testbench processes compile at -O0
-# (dv/tb/unit/process_opt.mk), because gcc took 250 s over their coroutines at -O1, against 19 s
-# more of simulation at -O0.
+# compile, which would otherwise run beside its 2.1 GB. Its testbench processes compile at -O0
+# (dv/tb/unit/process_opt.mk), because gcc spent 250 s on their coroutines at -O1. At -O0 the
+# build takes 235 s less and the simulation 19 s more. With the function split too, the whole
+# target took 880 s of processor time instead of 1,280 s.
 ARRAY_BUILD := $(BUILD)/unit/tb_msn_hd_engine_array
 ARRAY_PROCESS_MK := dv/tb/unit/process_opt.mk
 
