@@ -292,7 +292,7 @@ Block                       Cells               Core use  Last step       Setup 
 ``msn_sd_eng_syndrome``     6,402               50%       routed          797, 1,204               16, 30                  0                      ``make pnr BLOCKS=msn_sd_eng_syndrome``
 ``msn_hd_synd_group_e1``    7,046               30%       routed          891, 1,219               77, 86                  0                      ``make pnr BLOCKS=msn_hd_synd_group_e1``
 ``msn_hd_engine``           24,339              50%       routed          311, 976                 51, 29                  0                      ``make pnr BLOCKS=msn_hd_engine``
-``msn_sd_eng_metric``       42,567              50%       placed          395 (estimated, WC)      not timed               not routed             ``make pnr BLOCKS=msn_sd_eng_metric``
+``msn_sd_eng_metric``       42,567              50%       clock tree      not timed                not timed               not routed             ``make pnr BLOCKS=msn_sd_eng_metric``
 ``msn_hd_conflict_record``  83,818 (synthesis)  50%       synthesis       not timed                not timed               not routed             ``make pnr BLOCKS=msn_hd_conflict_record``
 ==========================  ==================  ========  ==============  =======================  ======================  =====================  ==========================================
 
@@ -309,8 +309,12 @@ Block                       Cells               Core use  Last step       Setup 
   with its slot registers, ingest chain and crossing terms. Its crossing
   parity trees take one engine instead of 64, so the cone into the slot
   registers is shallower than in the product group.
-* The SD metric stage is placed only. Its detailed routing needs about
-  10 GB, as that of the select stage did, and has not been run.
+* The SD metric stage is not routed. Global routing at 50% core use ended
+  with congestion (GRT-0116, 11,849 overflowed tracks at 89% use of the
+  routing resources after 89 extra iterations), so ``make pnr`` fails it at
+  clock tree synthesis, its last completed step, after 1 hour 52 minutes. A
+  run at 30% core use was still removing overflow after 36 extra iterations
+  of global routing and did not reach detailed routing.
 * The conflict record is to stop after global placement
   (``PNR_STOP_msn_hd_conflict_record``), because routing 83,818 cells does
   not fit the memory of the build machine, and it has not reached that

@@ -11,9 +11,10 @@ Synthesis, layout and netlists
 * The tops and the units above about 60,000 cells are not laid out, because
   a layout on the 24 GB build machine holds no more. The receive latency
   unit, the PRBS checker and the SD shared units are not in the layout list.
-* Two blocks of the layout list are not routed (Implementation, Layout),
-  because detailed routing needs about 10 GB (SD metric stage), or
-  floorplan setup repair from -413 ps has not ended (conflict record).
+* Two blocks of the layout list fail ``make pnr`` (Implementation, Layout).
+  Global routing of the SD metric stage ends with congestion at 50% core
+  use, and floorplan setup repair of the conflict record from -413 ps has
+  not ended.
 * The store index unit is laid out as the store group at E = 1, because the
   group has no module for one index unit. Its parity trees take one engine.
 * The layout SDC puts 100 ps of parent clock latency in each minimum input

@@ -1541,6 +1541,11 @@ table took 29.6 minutes and 3,510 s of processor time, with 47 rows killed,
 7 proved equivalent and M45 waived. The slowest rows were M40 (828 s), M20
 (248 s, its proof included), M39 and M41 (about 210 s each) and M47 (207 s,
 its proof included).
+The proofs of M08, M20 and M47 were made cheaper after that run. M08 now runs
+on z3 and M20 on bitwuzla at the same depths, and M47 proves every partition
+with ABC. Alone on a loaded machine their proofs took 15 s, 235 s and 147 s of
+processor time, against 147 s, 295 s and 254 s before, with the same
+verdicts.
 
 A fault that changes only a condition with no effect in either form is
 proved with eqy. A fault that changes only a reset value cannot be, because

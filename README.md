@@ -92,7 +92,7 @@ top-level test, those of `make test` included.
 | 90% of RTL lines and branches, every cover point of the test plan | lines 2,653 of 2,658 (99.8%), branches 1,131 of 1,139 (99.3%), 52 of 52 cover points, over the unit runs and the CI lists (86 runs) | `make test` |
 | 30 mutants, each killed or proved equivalent, at most two waived | 55 rows over 19 units, every row killed or proved equivalent except M45, which is waived | `make mutants` |
 | 450 MHz on ASAP7, full-size design synthesized and timed | met before placement with the block reset timed by every unit of both builds and by both tops, where `make synth` fails a unit on negative or missing slack. The HD top meets it by 486 ps (14.8 M cells) and the SD top by 513 ps, with every path between units timed through the timing models of the units (Implementation, Synthesis) | `make synth UNITS=msn_fec_hd`, `make synth BUILD_SD=1 UNITS=msn_fec_sd` |
-| Layout of each block at both corners with every net routed, no router DRC violation and no negative slack | unit by unit, with `make pnr` failing a block on a negative slack, a router violation, an unrouted net or a flow error. The register block, performance monitor, scheduler, HD engine, SD algebra stage, SD syndrome stage, SD select stage, window bank, window band row and store index unit pass it. The SD metric stage stops after placement and the conflict record in synthesis, and the large units and both tops are not laid out (Implementation, Layout) | `make pnr` |
+| Layout of each block at both corners with every net routed, no router DRC violation and no negative slack | unit by unit, with `make pnr` failing a block on a negative slack, a router violation, an unrouted net or a flow error. The register block, performance monitor, scheduler, HD engine, SD algebra stage, SD syndrome stage, SD select stage, window bank, window band row and store index unit pass it. Two blocks fail it, so `make pnr` fails: global routing of the SD metric stage ends with congestion, and the conflict record stops in floorplan repair. The large units and both tops are not laid out (Implementation, Layout) | `make pnr` |
 | Synthesized netlist passes a top-level test and leaves reset from X with every control output known | 13 HD and 16 SD unit netlists (up to 263,811 cells) run in place of their RTL in `rx_rate_256_2`, `dec_256_2_2e3`, `sd_rate_200g` and `sd_dec_4p35`, which pass against the model, and leave reset from X with their control outputs known. The HD encoder, the large decoder units and the shells stay RTL (test plan, Netlist test). | `make gls` |
 
 ### HD latency per mode
