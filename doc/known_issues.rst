@@ -154,14 +154,13 @@ Design
 CI and regression
 -----------------
 
-* ``.ci/run`` misses its budgets. It took 74 minutes on eight cores shared
-  with a layout run, against about 30, and its 26,092 s of processor time
-  (about 19,000 s measured piece by piece) need far more than 90 minutes on
-  two cores and CI's limit of 120, so it cannot pass on a two-core machine. The longest step on
-  eight cores is the Verilator lint of the HD top, which runs after the SD
-  lint instead of beside it, and the largest costs on two cores are the
-  mutant rows (3,510 s held to two cores), the top-level tests and the
-  testbench builds (test plan, CI and regression).
+* ``.ci/run`` misses its budgets. It took 46 minutes on eight cores shared
+  with a layout run, against about 30, and its 14,322 s of processor time
+  need about two hours on two cores, more than 90 minutes and CI's limit of
+  120, so it cannot pass on a two-core machine. It was not run under
+  ``taskset -c 0,1``. The largest costs are the mutant rows (about 3,900 s),
+  the top-level tests and the testbench builds (test plan, CI and
+  regression).
 * ``make test`` runs 52 HD and 12 SD top-level tests, chosen so that every
   feature and corner case runs and coverage is unchanged, because all 163 HD
   and 50 SD tests take about 16,000 s of simulation. The rest run in

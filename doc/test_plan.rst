@@ -840,16 +840,17 @@ test with its checks, run five at a time on an 8-core machine, and
 testbenches, the model tests and ``make formal`` beside them, and then runs
 the top-level tests, the elaboration and ``make mutants`` together. Every job
 count follows ``nproc``. On a clean clone with an empty ``HOME`` and eight
-cores (``bash .ci/run``), it passed in 74 minutes, 41 of them in the first
-step, and used 26,092 s of processor time (user and system). The machine ran
-a layout and other builds beside it for the first half hour, so these
-figures are above those of an idle machine. Measured piece by piece on a
-loaded machine, the run without mutants took about 16,900 s before the
-proof solver, the SD testbench's compile level and the check workers were
-changed, and about 15,500 s after, and the mutant table about 3,500 s more.
-That processor time needs far more than 90 minutes on two cores, so the
-two-core budget and CI's limit are not met, and the whole run was not timed
-under ``taskset -c 0,1`` (known issues). The coverage report of that run gave
+cores (``bash .ci/run``), it passed in 46 minutes, 26 of them in the first
+step, and used 14,322 s of processor time (user 13,537 s, system 784 s), at
+most 6.5 GB in one process. A layout and a testbench build ran beside it,
+so these figures are above those of an idle machine. The run before the
+last changes to the checks, the unit testbench builds and the mutant proofs
+used 17,555 s on the same machine under heavier load. Measured piece by
+piece, those changes saved about 700 s in the HD unit testbench builds,
+about 300 s in the mutant proofs and about 200 s in the Python checks of the
+top-level tests. The processor time still needs about two hours on two
+cores, so the two-core budget and CI's limit are not met, and the whole run
+was not timed under ``taskset -c 0,1`` (known issues). The coverage report of that run gave
 2,653 of 2,658 lines (99.8%), 1,131 of 1,139 branches (99.3%) and every
 cover point, and the mutants 47 killed, 7 proved equivalent and M45 waived.
 
