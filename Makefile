@@ -90,24 +90,28 @@ SD_REGRESS_TESTS := $(SD_TESTS) dv/tests/tests_sd_regress.txt
 include dv/coverage/coverage.mk
 
 # LINT
+# The HD top is linted with loops of more than 16 iterations kept as loops, as in its testbench. The
+# warnings are checked before loops are unrolled, and a loop kept whole can only add warnings of the
+# later passes (scheduling, unused loops). Unrolled at Verilator's default of 64, the loops over the engines and index units took the
+# run to 6.5 GB and 670 s of processor time, against 4.4 GB and 290 s.
+HD_LINT_OPTS := --unroll-count 16
+
 lint:
-	verilator --lint-only -Wall rtl/msn_lint.vlt -f $(HD_F) --top-module $(HD_TOP)
+	verilator --lint-only -Wall $(HD_LINT_OPTS) rtl/msn_lint.vlt -f $(HD_F) --top-module $(HD_TOP)
 	slang -q -f $(HD_F) --top $(HD_TOP)
 	for unit in $(LINT_UNITS); do \
 	  verilator --lint-only -Wall rtl/msn_lint.vlt -f $(HD_F) --top-module $$unit || exit 1; \
 	  slang -q -f $(HD_F) --top $$unit || exit 1; \
 	done
-	for unit in $(SD_UNITS); do \
-	  verilator --lint-only -Wall rtl/msn_lint.vlt -f $(SD_F) --top-module $$unit || exit 1; \
-	  slang -q -f $(SD_F) --top $$unit || exit 1; \
-	done
+	for unit in $(SD_UNITS); do slang -q -f $(SD_F) --top $$unit || exit 1; done
 	slang -q -f $(SD_F) --top $(SD_TOP)
 
 lint: lint-sd
 
 # With --lint-only Verilator elaborates the 16 engines flat and passed 4.7 GB, so the SD top is linted
 # by a hierarchical run that stops after writing the C++ (2 minutes, 0.5 GB), with the engine checked
-# once in a run of its own.
+# once in a run of its own. Neither SD unit takes a parameter, so this run also stands for their
+# Verilator lint, and make lint runs only slang on each of them alone.
 lint-sd:
 	mkdir -p $(BUILD)/lint_sd
 	verilator --cc -Wall $(VERILATOR_SD_HIER) rtl/msn_lint.vlt -f $(SD_F) --top-module $(SD_TOP) \
