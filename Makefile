@@ -24,8 +24,12 @@ COVERAGE ?= 1
 # as long. Cold code (constructors, settle and the coverage set-up) stays at Verilator's -O0,
 # because gcc optimizes cold functions for size. The coverage set-up, one function of 28,000 calls,
 # took over 14 minutes of CPU at -O1 against 20 s at -O0.
+# In the longest functions gcc spends much of its time in the alias queries of value numbering and
+# dead-store elimination, so their limits are lowered from 1,000 and 256. Compiled back to back, the
+# fast-path files took 440 s instead of 520 s, and the simulations ran at the same speed.
 HD_SIM_OPTS := --unroll-count 16
-HD_CXX_OPTS := OPT_FAST=-O1 OPT_GLOBAL=-O1
+HD_CXX_OPTS := "OPT_FAST=-O1 --param=sccvn-max-alias-queries-per-access=100 \
+  --param=dse-max-alias-queries-per-store=32" OPT_GLOBAL=-O1
 
 # Unit testbenches compile their C++ at -O1 too, because at Verilator's default -Os the engine array
 # testbench took 23 minutes on two jobs, against 13 minutes at -O1, most of it in one settle function
