@@ -27,7 +27,12 @@ COVERAGE ?= 1
 # In the longest functions gcc spends much of its time in the alias queries of value numbering and
 # dead-store elimination, so their limits are lowered from 1,000 and 256. Compiled back to back, the
 # fast-path files took 440 s instead of 520 s, and the simulations ran at the same speed.
-HD_SIM_OPTS := --unroll-count 16
+# Verilator's merging of duplicate logic is turned off in this build. It merged 12 signals, and its
+# walk through the test coroutines (each test task is inlined into its fork) took 630 s of the 840 s
+# that the verilation took. Each of those 12 signals now keeps its own random initial value instead
+# of taking that of the signal it was merged into, so a test can take a branch that it did not take
+# before. Note that rx_lock_256_4 now reaches line 178 of msn_rx_egress_slots.sv, once.
+HD_SIM_OPTS := --unroll-count 16 -fno-dedup
 HD_CXX_OPTS := "OPT_FAST=-O1 --param=sccvn-max-alias-queries-per-access=100 \
   --param=dse-max-alias-queries-per-store=32" OPT_GLOBAL=-O1
 
