@@ -24,8 +24,17 @@ COVERAGE ?= 1
 # as long. Cold code (constructors, settle and the coverage set-up) stays at Verilator's -O0,
 # because gcc optimizes cold functions for size. The coverage set-up, one function of 28,000 calls,
 # took over 14 minutes of CPU at -O1 against 20 s at -O0.
-HD_SIM_OPTS := --unroll-count 16
-HD_CXX_OPTS := OPT_FAST=-O1 OPT_GLOBAL=-O1
+# In the longest functions gcc spends much of its time in the alias queries of value numbering and
+# dead-store elimination, so their limits are lowered from 1,000 and 256. Compiled back to back, the
+# fast-path files took 440 s instead of 520 s, and the simulations ran at the same speed.
+# Verilator's merging of duplicate logic is turned off in this build. It merged 12 signals, and its
+# walk through the test coroutines (each test task is inlined into its fork) took 630 s of the 840 s
+# that the verilation took. Each of those 12 signals now keeps its own random initial value instead
+# of taking that of the signal it was merged into, so a test can take a branch that it did not take
+# before. Note that rx_lock_256_4 now reaches line 178 of msn_rx_egress_slots.sv, once.
+HD_SIM_OPTS := --unroll-count 16 -fno-dedup
+HD_CXX_OPTS := "OPT_FAST=-O1 --param=sccvn-max-alias-queries-per-access=100 \
+  --param=dse-max-alias-queries-per-store=32" OPT_GLOBAL=-O1
 
 # Unit testbenches compile their C++ at -O1 too, because at Verilator's default -Os the engine array
 # testbench took 23 minutes on two jobs, against 13 minutes at -O1, most of it in one settle function
@@ -96,24 +105,28 @@ SD_REGRESS_TESTS := $(SD_TESTS) dv/tests/tests_sd_regress.txt
 include dv/coverage/coverage.mk
 
 # LINT
+# The HD top is linted with loops of more than 16 iterations kept as loops, as in its testbench. The
+# warnings are checked before loops are unrolled, and a loop kept whole can only add warnings of the
+# later passes (scheduling, unused loops). Unrolled at Verilator's default of 64, the loops over the engines and index units took the
+# run to 6.5 GB and 670 s of processor time, against 4.4 GB and 290 s.
+HD_LINT_OPTS := --unroll-count 16
+
 lint:
-	verilator --lint-only -Wall rtl/msn_lint.vlt -f $(HD_F) --top-module $(HD_TOP)
+	verilator --lint-only -Wall $(HD_LINT_OPTS) rtl/msn_lint.vlt -f $(HD_F) --top-module $(HD_TOP)
 	slang -q -f $(HD_F) --top $(HD_TOP)
 	for unit in $(LINT_UNITS); do \
 	  verilator --lint-only -Wall rtl/msn_lint.vlt -f $(HD_F) --top-module $$unit || exit 1; \
 	  slang -q -f $(HD_F) --top $$unit || exit 1; \
 	done
-	for unit in $(SD_UNITS); do \
-	  verilator --lint-only -Wall rtl/msn_lint.vlt -f $(SD_F) --top-module $$unit || exit 1; \
-	  slang -q -f $(SD_F) --top $$unit || exit 1; \
-	done
+	for unit in $(SD_UNITS); do slang -q -f $(SD_F) --top $$unit || exit 1; done
 	slang -q -f $(SD_F) --top $(SD_TOP)
 
 lint: lint-sd
 
 # With --lint-only Verilator elaborates the 16 engines flat and passed 4.7 GB, so the SD top is linted
 # by a hierarchical run that stops after writing the C++ (2 minutes, 0.5 GB), with the engine checked
-# once in a run of its own.
+# once in a run of its own. Neither SD unit takes a parameter, so this run also stands for their
+# Verilator lint, and make lint runs only slang on each of them alone.
 lint-sd:
 	mkdir -p $(BUILD)/lint_sd
 	verilator --cc -Wall $(VERILATOR_SD_HIER) rtl/msn_lint.vlt -f $(SD_F) --top-module $(SD_TOP) \
