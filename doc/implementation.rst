@@ -313,8 +313,8 @@ Block                       Cells               Core use  Last step       Setup 
   with congestion (GRT-0116, 11,849 overflowed tracks at 89% use of the
   routing resources after 89 extra iterations), so ``make pnr`` fails it at
   clock tree synthesis, its last completed step, after 1 hour 52 minutes. A
-  run at 30% core use was still removing overflow after 36 extra iterations
-  of global routing and did not reach detailed routing.
+  run at 30% core use still had overflow after 46 extra iterations of global
+  routing and was stopped there, so it gives no result.
 * The conflict record is to stop after global placement
   (``PNR_STOP_msn_hd_conflict_record``), because routing 83,818 cells does
   not fit the memory of the build machine, and it has not reached that
