@@ -28,8 +28,8 @@ reset sees the port reset a cycle late, so the transmit ingress checks the
 client's hold of a waiting word a cycle late, where its disable covers the
 cycle in which the client is reset at the port.
 
-In ``make test`` the HD top-level testbench needs about 2.6 GB and about
-ten minutes of Verilator time on one core to build, before its C++ compile.
+In ``make test`` the HD top-level testbench needs about 2 GB and about
+four minutes of Verilator time on one core to build, before its C++ compile.
 It verilates the HD engine once as a hierarchical block
 (``rtl/msn_hd_sim.vlt``) for its 64 instances, and the SD testbenches
 verilate the SD engine once in the same way (``rtl/msn_sd_sim.vlt``). These
