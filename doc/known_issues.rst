@@ -154,11 +154,10 @@ Design
 CI and regression
 -----------------
 
-* ``.ci/run`` misses its budgets. It took 46 minutes on eight cores shared
-  with a layout run, against about 30, and its 14,322 s of processor time
-  need about two hours on two cores, more than 90 minutes and CI's limit of
-  120, so it cannot pass on a two-core machine. It was not run under
-  ``taskset -c 0,1``. The largest costs are the mutant rows (about 3,900 s),
+* ``.ci/run`` misses its two-core budget. It took 29 minutes on eight
+  cores, but its 12,309 s of processor time need at least 103 minutes on
+  two cores, more than 90, and close to CI's limit of 120. It was not run
+  under ``taskset -c 0,1``, so its two-core time is not measured. The largest costs are the mutant rows (about 3,900 s),
   the top-level tests and the testbench builds (test plan, CI and
   regression).
 * ``make test`` runs 52 HD and 12 SD top-level tests, chosen so that every

@@ -840,17 +840,18 @@ test with its checks, run five at a time on an 8-core machine, and
 testbenches, the model tests and ``make formal`` beside them, and then runs
 the top-level tests, the elaboration and ``make mutants`` together. Every job
 count follows ``nproc``. On a clean clone with an empty ``HOME`` and eight
-cores (``bash .ci/run``), it passed in 46 minutes, 26 of them in the first
-step, and used 14,322 s of processor time (user 13,537 s, system 784 s), at
-most 6.5 GB in one process. A layout and a testbench build ran beside it,
-so these figures are above those of an idle machine. The run before the
-last changes to the checks, the unit testbench builds and the mutant proofs
-used 17,555 s on the same machine under heavier load. Measured piece by
-piece, those changes saved about 700 s in the HD unit testbench builds,
-about 300 s in the mutant proofs and about 200 s in the Python checks of the
-top-level tests. The processor time still needs about two hours on two
-cores, so the two-core budget and CI's limit are not met, and the whole run
-was not timed under ``taskset -c 0,1`` (known issues). The coverage report of that run gave
+cores (``bash .ci/run``), on an otherwise idle machine, it passed in 29
+minutes, 13 of them in the first step, and used 12,309 s of processor time
+(user 11,567 s, system 742 s), at most 5.0 GB in one process. Runs of
+earlier trees on the same machine, beside other jobs, used 17,555 s before
+the Python checks, the unit testbench builds and the mutant proofs were made
+cheaper, and 14,322 s before the HD testbench build and lint were. Measured
+piece by piece, these changes saved about 700 s in the HD unit testbench
+builds, about 300 s in the mutant proofs, about 200 s in the Python checks of
+the top-level tests, about 500 s in the HD testbench build and about 400 s
+in the lint. The processor time still needs at least 103 minutes on two
+cores, so the two-core budget is not met, and the whole run was not timed
+under ``taskset -c 0,1`` (known issues). The coverage report of that run gave
 2,653 of 2,658 lines (99.8%), 1,131 of 1,139 branches (99.3%) and every
 cover point, and the mutants 47 killed, 7 proved equivalent and M45 waived.
 

@@ -127,9 +127,9 @@ the ASAP7 platform, and `make gls` also needs Icarus Verilog.
 
 The CI run (`.ci/run`) installs the Python packages, ccache and z3 that it needs and runs
 `make lint test elab`, `make formal` and `make mutants`, with job counts
-from `nproc`. It passed in 46 minutes on eight cores shared with a layout run, above its aim of about
-30, with 14,322 s of processor time, which needs more than its 90 minutes and CI's
-limit of 120 on two cores (test plan, CI and regression).
+from `nproc`. It passed in 29 minutes on eight cores, within its aim of about 30, with
+12,309 s of processor time, which needs more than its 90 minutes on two cores
+(test plan, CI and regression).
 
 | Target | What it runs |
 |---|---|
